@@ -1,0 +1,28 @@
+// angle requests to the cordic, sine and cosine pairs to the job slots
+interface sid_angle_if;
+  import sid_pkg::*;
+
+  logic req_valid;
+  logic req_ready;
+  logic [AXIS_W-1:0] req_axis;
+  sid_pair_e req_pair;
+  sid_angle_t req_angle;
+
+  logic res_valid;
+  logic [AXIS_W-1:0] res_axis;
+  sid_pair_e res_pair;
+  sid_trig_t res_sin;
+  sid_trig_t res_cos;
+
+  sid_omega_t omega[NUM_AXES];
+  sid_angle_t theta[NUM_AXES];
+
+  modport angle(output req_valid, req_axis, req_pair, req_angle, omega, theta, input req_ready);
+  modport cordic(
+      input req_valid, req_axis, req_pair, req_angle,
+      output req_ready, res_valid, res_axis, res_pair, res_sin, res_cos
+  );
+  modport sched(input res_valid, res_axis, res_pair, res_sin, res_cos, omega);
+  modport pm(input req_valid);
+
+endinterface

@@ -1,0 +1,98 @@
+// host registers to every unit, unit status back to the host
+interface sid_cfg_if;
+  import sid_pkg::*;
+
+  // global
+  logic park_request;
+  logic [DIV_W-1:0] sdm_div;
+  logic restart;
+  logic cap_trigger_sw;
+  sid_word_t cap_ctrl;
+
+  // per axis, host reset domain
+  logic [NUM_AXES-1:0] axis_enable;
+  logic [CH_PER_AXIS-1:0] ch_enable[NUM_AXES];
+  sid_safe_e safe_state[NUM_AXES];
+  sid_angle_src_e angle_src[NUM_AXES];
+  logic [NUM_AXES-1:0] capture_select;
+  sid_word_t ref_dq[NUM_AXES];
+  sid_cfg_words_t cfg[NUM_AXES];
+  sid_prm_words_t prm[NUM_AXES];
+
+  // commit and re-arm
+  logic [NUM_AXES-1:0] commit_pending;
+  logic [NUM_AXES-1:0] apply;
+  logic [NUM_AXES-1:0] rearm;
+
+  // unit status words
+  sid_word_t sdm_status[NUM_AXES][ST_SDM_WORDS];
+  sid_word_t enc_status[NUM_AXES][ST_ENC_WORDS];
+  sid_word_t prot_status[NUM_AXES][ST_PROT_WORDS];
+  sid_word_t sched_status[NUM_AXES][ST_SCHED_WORDS];
+  sid_word_t pwm_status[NUM_AXES][ST_PWM_WORDS];
+  sid_word_t dp_status[NUM_AXES][ST_DP_WORDS];
+  sid_word_t pm_count[PM_COUNT_WORDS];
+  sid_word_t glb_status;
+  sid_word_t cap_status;
+
+  // interrupt events, one-cycle pulses
+  logic [NUM_AXES-1:0] evt_trip;
+  logic [NUM_AXES-1:0] evt_overrun;
+  logic [NUM_AXES-1:0] evt_lock_lost;
+  logic [NUM_AXES-1:0] evt_index;
+  logic [NUM_AXES-1:0] evt_skipped;
+  logic evt_cap_triggered;
+  logic evt_parked;
+
+  modport host(
+      output park_request, sdm_div, restart, cap_trigger_sw, cap_ctrl,
+      output axis_enable, ch_enable, safe_state, angle_src, capture_select, ref_dq, cfg, prm,
+      output commit_pending, rearm,
+      input apply,
+      input sdm_status, enc_status, prot_status, sched_status, pwm_status, dp_status, pm_count,
+      input glb_status, cap_status,
+      input evt_trip, evt_overrun, evt_lock_lost, evt_index, evt_skipped, evt_cap_triggered,
+      input evt_parked
+  );
+
+  modport sdm(
+      input sdm_div, axis_enable, ch_enable, cfg,
+      output sdm_status, evt_lock_lost
+  );
+
+  modport angle(
+      input axis_enable, angle_src, cfg,
+      output enc_status, evt_index
+  );
+
+  modport sched(
+      input axis_enable, ref_dq, prm, cfg, commit_pending,
+      output apply, sched_status, evt_overrun, evt_skipped
+  );
+
+  modport dp(
+      input prm, cfg,
+      output dp_status
+  );
+
+  modport pwm(
+      input restart, axis_enable, prm, cfg,
+      output pwm_status
+  );
+
+  modport prot(
+      input axis_enable, safe_state, cfg, rearm,
+      output prot_status, evt_trip
+  );
+
+  modport pm(
+      input park_request, axis_enable,
+      output pm_count, glb_status, evt_parked
+  );
+
+  modport cap(
+      input cap_ctrl, cap_trigger_sw, capture_select,
+      output cap_status, evt_cap_triggered
+  );
+
+endinterface

@@ -1,0 +1,34 @@
+// one issued job, scheduler to datapath
+interface sid_job_if;
+  import sid_pkg::*;
+
+  logic issue;
+  sid_job_kind_e kind;
+  logic [AXIS_W-1:0] axis;
+  sid_law_e law;
+  logic init;
+  logic hold;
+  sid_sample_t sample[CH_PER_AXIS];
+  sid_trig_t sin_park;
+  sid_trig_t cos_park;
+  sid_trig_t sin_out;
+  sid_trig_t cos_out;
+  sid_omega_t omega;
+  sid_q15_t id_ref;
+  sid_q15_t iq_ref;
+
+  logic busy;
+  logic done;
+
+  modport sched(
+      output issue, kind, axis, law, init, hold, sample, sin_park, cos_park, sin_out, cos_out,
+      output omega, id_ref, iq_ref,
+      input busy, done
+  );
+  modport dp(
+      input issue, kind, axis, law, init, hold, sample, sin_park, cos_park, sin_out, cos_out,
+      input omega, id_ref, iq_ref,
+      output busy, done
+  );
+
+endinterface

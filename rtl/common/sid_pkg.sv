@@ -1,0 +1,262 @@
+package sid_pkg;
+
+  // block dimensions
+  localparam int NUM_AXES = 4;
+  localparam int CH_PER_AXIS = 4;
+  localparam int NUM_CH = NUM_AXES * CH_PER_AXIS;
+  localparam int NUM_LEGS = 3;
+  localparam int GATES_PER_AXIS = 2 * NUM_LEGS;
+  localparam int NUM_GATES = NUM_AXES * GATES_PER_AXIS;
+  localparam int NUM_IRQ = NUM_AXES + 1;
+  localparam int AXIS_W = $clog2(NUM_AXES);
+  localparam int VDC_CH = 3;
+
+  // number formats
+  localparam int Q15_W = 16;
+  localparam int WIDE_W = 32;
+  localparam int OPERAND_W = 18;
+  localparam int SAMPLE_W = 25;
+  localparam int COMP_W = 16;
+  localparam int ANGLE_W = 32;
+  localparam int TRIG_W = 32;
+  localparam int OMEGA_W = 32;
+  localparam int PERIOD_W = 16;
+  localparam int DEAD_W = 8;
+  localparam int DIV_W = 6;
+  localparam int OSR_W = 9;
+  localparam int COMP_OSR_W = 6;
+  localparam int TIME_W = 18;
+
+  // modulator clock divider and filter limits
+  localparam int DIV_MIN = 16;
+  localparam int DIV_MAX = 40;
+  localparam int OSR_MIN = 16;
+  localparam int OSR_MAX = 256;
+  localparam int COMP_OSR_MIN = 8;
+  localparam int COMP_OSR_MAX = 32;
+
+  typedef logic [31:0] sid_word_t;
+  typedef logic signed [Q15_W-1:0] sid_q15_t;
+  typedef logic signed [WIDE_W-1:0] sid_wide_t;
+  typedef logic signed [SAMPLE_W-1:0] sid_sample_t;
+  typedef logic signed [COMP_W-1:0] sid_comp_t;
+  typedef logic [ANGLE_W-1:0] sid_angle_t;
+  typedef logic signed [TRIG_W-1:0] sid_trig_t;
+  typedef logic signed [OMEGA_W-1:0] sid_omega_t;
+  typedef logic [PERIOD_W-1:0] sid_period_t;
+  typedef logic [TIME_W-1:0] sid_time_t;
+
+  // mantissa and exponent coefficient, value = mant * 2^(exp - 17)
+  typedef struct packed {
+    logic [1:0] reserved_hi;
+    logic signed [5:0] exp;
+    logic [5:0] reserved_lo;
+    logic signed [OPERAND_W-1:0] mant;
+  } sid_coef_t;
+
+  typedef enum logic [1:0] {
+    LAW_PI = 2'd0,
+    LAW_DEADBEAT = 2'd1,
+    LAW_HYST_VAR = 2'd2,
+    LAW_HYST_LIM = 2'd3
+  } sid_law_e;
+
+  typedef enum logic [1:0] {
+    SMP_ZERO = 2'd0,
+    SMP_PERIOD = 2'd1,
+    SMP_BOTH = 2'd2,
+    SMP_QUAD = 2'd3
+  } sid_sample_mode_e;
+
+  typedef enum logic [1:0] {
+    LOAD_ZERO = 2'd0,
+    LOAD_PERIOD = 2'd1,
+    LOAD_BOTH = 2'd2,
+    LOAD_IMMEDIATE = 2'd3
+  } sid_load_mode_e;
+
+  typedef enum logic {
+    SAFE_ALL_OFF = 1'b0,
+    SAFE_LOW_SHORT = 1'b1
+  } sid_safe_e;
+
+  typedef enum logic {
+    ANGLE_ENCODER = 1'b0,
+    ANGLE_HALL = 1'b1
+  } sid_angle_src_e;
+
+  typedef enum logic {
+    JOB_CONTROL = 1'b0,
+    JOB_PREPARE = 1'b1
+  } sid_job_kind_e;
+
+  typedef enum logic {
+    PAIR_PARK = 1'b0,
+    PAIR_OUT = 1'b1
+  } sid_pair_e;
+
+  // ---------------------------------------------------------------------------
+  // register map, byte addresses
+  // ---------------------------------------------------------------------------
+
+  localparam int PADDR_W = 14;
+
+  localparam logic [31:0] SID_ID_VALUE = 32'h51D0_0100;
+
+  // global block
+  localparam logic [PADDR_W-1:0] REG_ID = 14'h0000;
+  localparam logic [PADDR_W-1:0] REG_GLB_CTRL = 14'h0004;
+  localparam logic [PADDR_W-1:0] REG_GLB_CMD = 14'h0008;
+  localparam logic [PADDR_W-1:0] REG_SDM_DIV = 14'h000C;
+  localparam logic [PADDR_W-1:0] REG_GLB_STATUS = 14'h0010;
+  localparam logic [PADDR_W-1:0] REG_GLB_IRQ_STATUS = 14'h0014;
+  localparam logic [PADDR_W-1:0] REG_GLB_IRQ_ENABLE = 14'h0018;
+  localparam logic [PADDR_W-1:0] REG_CAP_CTRL = 14'h0020;
+  localparam logic [PADDR_W-1:0] REG_CAP_STATUS = 14'h0024;
+  localparam logic [PADDR_W-1:0] REG_PM_COUNT_BASE = 14'h0040;
+  localparam int PM_COUNT_WORDS = 8;
+  localparam int PM_COUNT_TOTAL = 0;
+  localparam int PM_COUNT_DP = 1;
+  localparam int PM_COUNT_CORDIC = 2;
+  localparam int PM_COUNT_AXIS0 = 3;
+  localparam int PM_COUNT_CAP = 7;
+
+  // axis blocks
+  localparam logic [PADDR_W-1:0] AXIS_BASE = 14'h1000;
+  localparam int AXIS_STRIDE = 'h400;
+  localparam logic [9:0] AX_CTRL = 10'h000;
+  localparam logic [9:0] AX_CMD = 10'h004;
+  localparam logic [9:0] AX_REF = 10'h008;
+  localparam logic [9:0] AX_IRQ_STATUS = 10'h00C;
+  localparam logic [9:0] AX_IRQ_ENABLE = 10'h010;
+  localparam logic [9:0] AX_CFG_BASE = 10'h100;
+  localparam logic [9:0] AX_PRM_SHADOW_BASE = 10'h200;
+  localparam logic [9:0] AX_PRM_ACTIVE_BASE = 10'h280;
+  localparam logic [9:0] AX_STATUS_BASE = 10'h300;
+
+  // capture window
+  localparam logic [PADDR_W-1:0] CAP_WINDOW_BASE = 14'h2000;
+  localparam int CAP_DEPTH = 256;
+  localparam int CAP_RECORD_W = 128;
+
+  localparam int CFG_WORDS = 64;
+  localparam int PRM_WORDS = 32;
+  localparam int STATUS_WORDS = 64;
+
+  // GLB_CTRL fields
+  localparam int GLB_CTRL_PARK = 0;
+
+  // GLB_CMD fields, write-only pulses
+  localparam int GLB_CMD_RESTART = 0;
+  localparam int GLB_CMD_CAP_TRIGGER = 1;
+
+  // GLB_IRQ bits
+  localparam int GLB_IRQ_CAP_TRIGGERED = 0;
+  localparam int GLB_IRQ_PARKED = 1;
+  localparam int GLB_IRQ_W = 2;
+
+  // AX_CTRL fields
+  localparam int AX_CTRL_ENABLE = 0;
+  localparam int AX_CTRL_CH_EN_LSB = 4;
+  localparam int AX_CTRL_SAFE = 8;
+  localparam int AX_CTRL_ANGLE_SRC = 9;
+  localparam int AX_CTRL_CAPTURE = 10;
+
+  // AX_CMD fields
+  localparam int AX_CMD_COMMIT = 0;
+  localparam int AX_CMD_REARM = 1;
+
+  // AX_IRQ bits
+  localparam int AX_IRQ_TRIP = 0;
+  localparam int AX_IRQ_OVERRUN = 1;
+  localparam int AX_IRQ_LOCK_LOST = 2;
+  localparam int AX_IRQ_INDEX = 3;
+  localparam int AX_IRQ_APPLIED = 4;
+  localparam int AX_IRQ_SKIPPED = 5;
+  localparam int AX_IRQ_W = 6;
+
+  // direct configuration words, index into the axis CFG block; each unit
+  // owns a range and defines the fields of its own words
+  localparam int CFG_SDM_FIRST = 0;
+  localparam int CFG_SDM_LAST = 15;
+  localparam int CFG_PWM_FIRST = 16;
+  localparam int CFG_PWM_LAST = 23;
+  localparam int CFG_ENC_FIRST = 24;
+  localparam int CFG_ENC_LAST = 31;
+  localparam int CFG_PROT_FIRST = 32;
+  localparam int CFG_PROT_LAST = 39;
+  localparam int CFG_SCHED_FIRST = 40;
+  localparam int CFG_SCHED_LAST = 47;
+  localparam int CFG_DP_FIRST = 48;
+  localparam int CFG_DP_LAST = 55;
+
+  // shadowed parameter words, index into the axis PRM blocks
+  localparam int PRM_MODE = 0;
+  localparam int PRM_PERIOD = 1;
+  localparam int PRM_TIMER = 2;
+  localparam int PRM_VLIMIT = 3;
+  localparam int PRM_GAIN0 = 4;
+  localparam int PRM_OFFSET0 = 8;
+  localparam int PRM_KP_D = 12;
+  localparam int PRM_KI_D = 13;
+  localparam int PRM_KP_Q = 14;
+  localparam int PRM_KI_Q = 15;
+  localparam int PRM_KB = 16;
+  localparam int PRM_R = 17;
+  localparam int PRM_LD = 18;
+  localparam int PRM_LQ = 19;
+  localparam int PRM_PSI = 20;
+  localparam int PRM_TS = 21;
+  localparam int PRM_WSCALE = 22;
+  localparam int PRM_VDC_MIN = 23;
+
+  // status words, index into the axis STATUS block; each unit owns a range
+  localparam int ST_SDM_FIRST = 0;
+  localparam int ST_SDM_WORDS = 16;
+  localparam int ST_ENC_FIRST = 16;
+  localparam int ST_ENC_WORDS = 8;
+  localparam int ST_PROT_FIRST = 24;
+  localparam int ST_PROT_WORDS = 8;
+  localparam int ST_SCHED_FIRST = 32;
+  localparam int ST_SCHED_WORDS = 8;
+  localparam int ST_PWM_FIRST = 40;
+  localparam int ST_PWM_WORDS = 8;
+  localparam int ST_DP_FIRST = 48;
+  localparam int ST_DP_WORDS = 8;
+
+  // trip causes, bit index in CFG_PROT_ENABLE, CFG_PROT_SCOPE and ST_TRIP
+  localparam int CAUSE_CMP_HIGH0 = 0;
+  localparam int CAUSE_CMP_LOW0 = 4;
+  localparam int CAUSE_DRV_FAULT0 = 8;
+  localparam int CAUSE_ENCODER = 11;
+  localparam int CAUSE_STUCK = 12;
+  localparam int CAUSE_CLK_MISSING = 13;
+  localparam int CAUSE_LOCK = 14;
+  localparam int CAUSE_OVERRUN = 15;
+  localparam int CAUSE_MISSED = 16;
+  localparam int CAUSE_GATE_CONFLICT = 17;
+  localparam int CAUSE_RESET = 18;
+  localparam int NUM_CAUSES = 19;
+
+  // ---------------------------------------------------------------------------
+  // word layouts
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [31:8] reserved;
+    logic ff_enable;
+    sid_load_mode_e load_mode;
+    logic async_enable;
+    sid_sample_mode_e sample_mode;
+    sid_law_e law;
+  } sid_prm_mode_t;
+
+  // per-unit views of the host's registers
+  typedef sid_word_t [CFG_WORDS-1:0] sid_cfg_words_t;
+  typedef sid_word_t [PRM_WORDS-1:0] sid_prm_words_t;
+
+  function automatic sid_coef_t coef(input sid_word_t word);
+    return sid_coef_t'(word);
+  endfunction
+
+endpackage

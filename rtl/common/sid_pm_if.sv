@@ -1,0 +1,28 @@
+// domain enables and activity, power manager to the units
+interface sid_pm_if;
+  import sid_pkg::*;
+
+  logic en_dp;
+  logic en_cordic;
+  logic [NUM_AXES-1:0] en_axis;
+  logic en_cap;
+  logic isolate_dp;
+  logic parked;
+  logic park_stop;
+
+  logic dp_request;
+  logic dp_busy;
+  logic cordic_busy;
+  logic cap_busy;
+
+  modport pm(
+      output en_dp, en_cordic, en_axis, en_cap, isolate_dp, parked, park_stop,
+      input dp_request, dp_busy, cordic_busy, cap_busy
+  );
+  modport sched(input en_dp, parked, park_stop, output dp_request);
+  modport dp(input isolate_dp, output dp_busy);
+  modport cordic(input en_cordic, output cordic_busy);
+  modport cap(input en_cap, output cap_busy);
+  modport unit(input en_axis, parked);
+
+endinterface

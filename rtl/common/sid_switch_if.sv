@@ -1,0 +1,14 @@
+// switching states from the hysteresis path, on-times back to the datapath
+interface sid_switch_if;
+  import sid_pkg::*;
+
+  logic [NUM_AXES-1:0] valid;
+  logic [NUM_LEGS-1:0] state[NUM_AXES];
+  logic [NUM_AXES-1:0] ontime_valid;
+  sid_period_t ontime[NUM_AXES][NUM_LEGS];
+
+  modport hyst(output valid, state);
+  modport pwm(input valid, state, output ontime_valid, ontime);
+  modport dp(input ontime_valid, ontime);
+
+endinterface
