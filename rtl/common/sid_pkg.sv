@@ -255,6 +255,15 @@ package sid_pkg;
   typedef sid_word_t [CFG_WORDS-1:0] sid_cfg_words_t;
   typedef sid_word_t [PRM_WORDS-1:0] sid_prm_words_t;
 
+  // writable bits of each CFG and PRM word; reserved bits hold zero
+  function automatic sid_word_t cfg_mask(input int word);
+    return '1;
+  endfunction
+
+  function automatic sid_word_t prm_mask(input int word);
+    return '1;
+  endfunction
+
   function automatic sid_coef_t coef(input sid_word_t word);
     return sid_coef_t'(word);
   endfunction
