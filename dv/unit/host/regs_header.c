@@ -1,0 +1,68 @@
+#include <string.h>
+#include "../../../sw/sid_regs.h"
+
+#ifdef __cplusplus
+extern "C"
+#endif
+int sid_header_value(const char *name, int index, int word)
+{
+    if (!strcmp(name, "ID")) return SID_ID;
+    if (!strcmp(name, "GLB_CTRL")) return SID_GLB_CTRL;
+    if (!strcmp(name, "GLB_CMD")) return SID_GLB_CMD;
+    if (!strcmp(name, "SDM_DIV")) return SID_SDM_DIV;
+    if (!strcmp(name, "GLB_STATUS")) return SID_GLB_STATUS;
+    if (!strcmp(name, "GLB_IRQ_STATUS")) return SID_GLB_IRQ_STATUS;
+    if (!strcmp(name, "GLB_IRQ_ENABLE")) return SID_GLB_IRQ_ENABLE;
+    if (!strcmp(name, "CAP_CTRL")) return SID_CAP_CTRL;
+    if (!strcmp(name, "CAP_STATUS")) return SID_CAP_STATUS;
+    if (!strcmp(name, "PM_COUNT")) return SID_PM_COUNT(index);
+    if (!strcmp(name, "ID_VALUE")) return (int)SID_ID_VALUE;
+    if (!strcmp(name, "AX_CTRL")) return SID_AX_CTRL(index);
+    if (!strcmp(name, "AX_CMD")) return SID_AX_CMD(index);
+    if (!strcmp(name, "AX_REF")) return SID_AX_REF(index);
+    if (!strcmp(name, "AX_IRQ_STATUS")) return SID_AX_IRQ_STATUS(index);
+    if (!strcmp(name, "AX_IRQ_ENABLE")) return SID_AX_IRQ_ENABLE(index);
+    if (!strcmp(name, "AX_CFG")) return SID_AX_CFG(index, word);
+    if (!strcmp(name, "AX_PRM_SHADOW")) return SID_AX_PRM_SHADOW(index, word);
+    if (!strcmp(name, "AX_PRM_ACTIVE")) return SID_AX_PRM_ACTIVE(index, word);
+    if (!strcmp(name, "AX_STATUS")) return SID_AX_STATUS(index, word);
+    if (!strcmp(name, "AX_CTRL_ENABLE")) return SID_AX_CTRL_ENABLE;
+    if (!strcmp(name, "AX_CTRL_CH_EN_SHIFT")) return SID_AX_CTRL_CH_EN_SHIFT;
+    if (!strcmp(name, "AX_CTRL_SAFE")) return SID_AX_CTRL_SAFE_LOW_SHORT;
+    if (!strcmp(name, "AX_CTRL_ANGLE_SRC")) return SID_AX_CTRL_ANGLE_HALL;
+    if (!strcmp(name, "AX_CTRL_CAPTURE")) return SID_AX_CTRL_CAPTURE;
+    if (!strcmp(name, "AX_CMD_COMMIT")) return SID_AX_CMD_COMMIT;
+    if (!strcmp(name, "AX_CMD_REARM")) return SID_AX_CMD_REARM;
+    if (!strcmp(name, "AX_IRQ")) {
+        const unsigned bits[] = {SID_AX_IRQ_TRIP, SID_AX_IRQ_OVERRUN, SID_AX_IRQ_LOCK_LOST,
+                                 SID_AX_IRQ_INDEX, SID_AX_IRQ_APPLIED, SID_AX_IRQ_SKIPPED};
+        return (int)bits[index];
+    }
+    if (!strcmp(name, "GLB_IRQ")) {
+        const unsigned bits[] = {SID_GLB_IRQ_CAP_TRIGGERED, SID_GLB_IRQ_PARKED};
+        return (int)bits[index];
+    }
+    if (!strcmp(name, "PRM")) {
+        const unsigned words[] = {SID_PRM_MODE, SID_PRM_PERIOD, SID_PRM_TIMER, SID_PRM_VLIMIT,
+                                  SID_PRM_GAIN(0), SID_PRM_OFFSET(0), SID_PRM_KP_D, SID_PRM_KI_D,
+                                  SID_PRM_KP_Q, SID_PRM_KI_Q, SID_PRM_KB, SID_PRM_R, SID_PRM_LD,
+                                  SID_PRM_LQ, SID_PRM_PSI, SID_PRM_TS, SID_PRM_WSCALE,
+                                  SID_PRM_VDC_MIN};
+        return (int)words[index];
+    }
+    if (!strcmp(name, "FIRST")) {
+        const unsigned words[] = {SID_CFG_SDM_FIRST, SID_CFG_PWM_FIRST, SID_CFG_ENC_FIRST,
+                                  SID_CFG_PROT_FIRST, SID_CFG_SCHED_FIRST, SID_CFG_DP_FIRST,
+                                  SID_ST_SDM_FIRST, SID_ST_ENC_FIRST, SID_ST_PROT_FIRST,
+                                  SID_ST_SCHED_FIRST, SID_ST_PWM_FIRST, SID_ST_DP_FIRST};
+        return (int)words[index];
+    }
+    if (!strcmp(name, "CAUSE")) {
+        const unsigned causes[] = {SID_CAUSE_CMP_HIGH(0), SID_CAUSE_CMP_LOW(0),
+                                   SID_CAUSE_DRV_FAULT(0), SID_CAUSE_ENCODER, SID_CAUSE_STUCK,
+                                   SID_CAUSE_CLK_MISSING, SID_CAUSE_LOCK, SID_CAUSE_OVERRUN,
+                                   SID_CAUSE_MISSED, SID_CAUSE_GATE_CONFLICT, SID_CAUSE_RESET};
+        return (int)causes[index];
+    }
+    return -1;
+}

@@ -1,0 +1,2 @@
+-f rtl/common/sid_common.f
+dv/unit/host/tb_regs_header.sv

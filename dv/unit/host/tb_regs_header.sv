@@ -1,0 +1,135 @@
+module tb_regs_header;
+  import sid_pkg::*;
+
+  import "DPI-C" function int sid_header_value(
+    input string name,
+    input int index,
+    input int word
+  );
+
+  int errors;
+  int checks;
+
+  task automatic check(input string name, input int index, input int word, input longint expected);
+    int header;
+    header = sid_header_value(name, index, word);
+    checks++;
+    if (header != int'(expected)) begin
+      errors++;
+      $error("%s[%0d][%0d]: header 0x%08h, package 0x%08h", name, index, word, header, expected);
+    end
+  endtask
+
+  initial begin
+    errors = 0;
+    checks = 0;
+
+    // global block
+    check("ID", 0, 0, REG_ID);
+    check("GLB_CTRL", 0, 0, REG_GLB_CTRL);
+    check("GLB_CMD", 0, 0, REG_GLB_CMD);
+    check("SDM_DIV", 0, 0, REG_SDM_DIV);
+    check("GLB_STATUS", 0, 0, REG_GLB_STATUS);
+    check("GLB_IRQ_STATUS", 0, 0, REG_GLB_IRQ_STATUS);
+    check("GLB_IRQ_ENABLE", 0, 0, REG_GLB_IRQ_ENABLE);
+    check("CAP_CTRL", 0, 0, REG_CAP_CTRL);
+    check("CAP_STATUS", 0, 0, REG_CAP_STATUS);
+    check("ID_VALUE", 0, 0, SID_ID_VALUE);
+    for (int count = 0; count < PM_COUNT_WORDS; count++) begin
+      check("PM_COUNT", count, 0, REG_PM_COUNT_BASE + 4 * count);
+    end
+    check("GLB_IRQ", 0, 0, 1 << GLB_IRQ_CAP_TRIGGERED);
+    check("GLB_IRQ", 1, 0, 1 << GLB_IRQ_PARKED);
+
+    // axis blocks
+    for (int axis = 0; axis < NUM_AXES; axis++) begin
+      int base;
+      base = AXIS_BASE + AXIS_STRIDE * axis;
+      check("AX_CTRL", axis, 0, base + AX_CTRL);
+      check("AX_CMD", axis, 0, base + AX_CMD);
+      check("AX_REF", axis, 0, base + AX_REF);
+      check("AX_IRQ_STATUS", axis, 0, base + AX_IRQ_STATUS);
+      check("AX_IRQ_ENABLE", axis, 0, base + AX_IRQ_ENABLE);
+      for (int word = 0; word < CFG_WORDS; word++) begin
+        check("AX_CFG", axis, word, base + AX_CFG_BASE + 4 * word);
+      end
+      for (int word = 0; word < PRM_WORDS; word++) begin
+        check("AX_PRM_SHADOW", axis, word, base + AX_PRM_SHADOW_BASE + 4 * word);
+        check("AX_PRM_ACTIVE", axis, word, base + AX_PRM_ACTIVE_BASE + 4 * word);
+      end
+      for (int word = 0; word < STATUS_WORDS; word++) begin
+        check("AX_STATUS", axis, word, base + AX_STATUS_BASE + 4 * word);
+      end
+    end
+
+    // fields
+    check("AX_CTRL_ENABLE", 0, 0, 1 << AX_CTRL_ENABLE);
+    check("AX_CTRL_CH_EN_SHIFT", 0, 0, AX_CTRL_CH_EN_LSB);
+    check("AX_CTRL_SAFE", 0, 0, 1 << AX_CTRL_SAFE);
+    check("AX_CTRL_ANGLE_SRC", 0, 0, 1 << AX_CTRL_ANGLE_SRC);
+    check("AX_CTRL_CAPTURE", 0, 0, 1 << AX_CTRL_CAPTURE);
+    check("AX_CMD_COMMIT", 0, 0, 1 << AX_CMD_COMMIT);
+    check("AX_CMD_REARM", 0, 0, 1 << AX_CMD_REARM);
+    check("AX_IRQ", 0, 0, 1 << AX_IRQ_TRIP);
+    check("AX_IRQ", 1, 0, 1 << AX_IRQ_OVERRUN);
+    check("AX_IRQ", 2, 0, 1 << AX_IRQ_LOCK_LOST);
+    check("AX_IRQ", 3, 0, 1 << AX_IRQ_INDEX);
+    check("AX_IRQ", 4, 0, 1 << AX_IRQ_APPLIED);
+    check("AX_IRQ", 5, 0, 1 << AX_IRQ_SKIPPED);
+
+    // parameter words
+    check("PRM", 0, 0, PRM_MODE);
+    check("PRM", 1, 0, PRM_PERIOD);
+    check("PRM", 2, 0, PRM_TIMER);
+    check("PRM", 3, 0, PRM_VLIMIT);
+    check("PRM", 4, 0, PRM_GAIN0);
+    check("PRM", 5, 0, PRM_OFFSET0);
+    check("PRM", 6, 0, PRM_KP_D);
+    check("PRM", 7, 0, PRM_KI_D);
+    check("PRM", 8, 0, PRM_KP_Q);
+    check("PRM", 9, 0, PRM_KI_Q);
+    check("PRM", 10, 0, PRM_KB);
+    check("PRM", 11, 0, PRM_R);
+    check("PRM", 12, 0, PRM_LD);
+    check("PRM", 13, 0, PRM_LQ);
+    check("PRM", 14, 0, PRM_PSI);
+    check("PRM", 15, 0, PRM_TS);
+    check("PRM", 16, 0, PRM_WSCALE);
+    check("PRM", 17, 0, PRM_VDC_MIN);
+
+    // word ranges
+    check("FIRST", 0, 0, CFG_SDM_FIRST);
+    check("FIRST", 1, 0, CFG_PWM_FIRST);
+    check("FIRST", 2, 0, CFG_ENC_FIRST);
+    check("FIRST", 3, 0, CFG_PROT_FIRST);
+    check("FIRST", 4, 0, CFG_SCHED_FIRST);
+    check("FIRST", 5, 0, CFG_DP_FIRST);
+    check("FIRST", 6, 0, ST_SDM_FIRST);
+    check("FIRST", 7, 0, ST_ENC_FIRST);
+    check("FIRST", 8, 0, ST_PROT_FIRST);
+    check("FIRST", 9, 0, ST_SCHED_FIRST);
+    check("FIRST", 10, 0, ST_PWM_FIRST);
+    check("FIRST", 11, 0, ST_DP_FIRST);
+
+    // trip causes
+    check("CAUSE", 0, 0, 1 << CAUSE_CMP_HIGH0);
+    check("CAUSE", 1, 0, 1 << CAUSE_CMP_LOW0);
+    check("CAUSE", 2, 0, 1 << CAUSE_DRV_FAULT0);
+    check("CAUSE", 3, 0, 1 << CAUSE_ENCODER);
+    check("CAUSE", 4, 0, 1 << CAUSE_STUCK);
+    check("CAUSE", 5, 0, 1 << CAUSE_CLK_MISSING);
+    check("CAUSE", 6, 0, 1 << CAUSE_LOCK);
+    check("CAUSE", 7, 0, 1 << CAUSE_OVERRUN);
+    check("CAUSE", 8, 0, 1 << CAUSE_MISSED);
+    check("CAUSE", 9, 0, 1 << CAUSE_GATE_CONFLICT);
+    check("CAUSE", 10, 0, 1 << CAUSE_RESET);
+
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED regs_header (%0d checks)", checks);
+    end else begin
+      $error("TEST FAILED regs_header (%0d of %0d checks)", errors, checks);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/host/sid_host_axis.sv
+rtl/host/sid_host.sv

@@ -1,0 +1,139 @@
+#ifndef SID_REGS_H
+#define SID_REGS_H
+
+#include <stdint.h>
+
+/* global registers */
+#define SID_ID                 0x0000u
+#define SID_GLB_CTRL           0x0004u
+#define SID_GLB_CMD            0x0008u
+#define SID_SDM_DIV            0x000Cu
+#define SID_GLB_STATUS         0x0010u
+#define SID_GLB_IRQ_STATUS     0x0014u
+#define SID_GLB_IRQ_ENABLE     0x0018u
+#define SID_CAP_CTRL           0x0020u
+#define SID_CAP_STATUS         0x0024u
+#define SID_PM_COUNT(i)        (0x0040u + 4u * (uint32_t)(i))
+
+#define SID_ID_VALUE           0x51D00100u
+
+#define SID_GLB_CTRL_PARK      (1u << 0)
+#define SID_GLB_CMD_RESTART    (1u << 0)
+#define SID_GLB_CMD_CAP_TRIGGER (1u << 1)
+#define SID_GLB_IRQ_CAP_TRIGGERED (1u << 0)
+#define SID_GLB_IRQ_PARKED     (1u << 1)
+
+#define SID_PM_COUNT_TOTAL     0u
+#define SID_PM_COUNT_DP        1u
+#define SID_PM_COUNT_CORDIC    2u
+#define SID_PM_COUNT_AXIS0     3u
+#define SID_PM_COUNT_CAP       7u
+
+/* axis blocks */
+#define SID_AXIS_BASE          0x1000u
+#define SID_AXIS_STRIDE        0x0400u
+#define SID_AXIS(n)            (SID_AXIS_BASE + SID_AXIS_STRIDE * (uint32_t)(n))
+
+#define SID_AX_CTRL(n)         (SID_AXIS(n) + 0x000u)
+#define SID_AX_CMD(n)          (SID_AXIS(n) + 0x004u)
+#define SID_AX_REF(n)          (SID_AXIS(n) + 0x008u)
+#define SID_AX_IRQ_STATUS(n)   (SID_AXIS(n) + 0x00Cu)
+#define SID_AX_IRQ_ENABLE(n)   (SID_AXIS(n) + 0x010u)
+#define SID_AX_CFG(n, w)       (SID_AXIS(n) + 0x100u + 4u * (uint32_t)(w))
+#define SID_AX_PRM_SHADOW(n, w) (SID_AXIS(n) + 0x200u + 4u * (uint32_t)(w))
+#define SID_AX_PRM_ACTIVE(n, w) (SID_AXIS(n) + 0x280u + 4u * (uint32_t)(w))
+#define SID_AX_STATUS(n, w)    (SID_AXIS(n) + 0x300u + 4u * (uint32_t)(w))
+
+#define SID_CFG_WORDS          64u
+#define SID_PRM_WORDS          32u
+#define SID_STATUS_WORDS       64u
+
+#define SID_AX_CTRL_ENABLE     (1u << 0)
+#define SID_AX_CTRL_CH_EN_SHIFT 4u
+#define SID_AX_CTRL_CH_EN_MASK (0xFu << 4)
+#define SID_AX_CTRL_SAFE_LOW_SHORT (1u << 8)
+#define SID_AX_CTRL_ANGLE_HALL (1u << 9)
+#define SID_AX_CTRL_CAPTURE    (1u << 10)
+
+#define SID_AX_CMD_COMMIT      (1u << 0)
+#define SID_AX_CMD_REARM       (1u << 1)
+
+#define SID_AX_IRQ_TRIP        (1u << 0)
+#define SID_AX_IRQ_OVERRUN     (1u << 1)
+#define SID_AX_IRQ_LOCK_LOST   (1u << 2)
+#define SID_AX_IRQ_INDEX       (1u << 3)
+#define SID_AX_IRQ_APPLIED     (1u << 4)
+#define SID_AX_IRQ_SKIPPED     (1u << 5)
+
+#define SID_AX_REF_VALUE(id, iq) (((uint32_t)(uint16_t)(iq) << 16) | (uint32_t)(uint16_t)(id))
+
+/* parameter words */
+#define SID_PRM_MODE           0u
+#define SID_PRM_PERIOD         1u
+#define SID_PRM_TIMER          2u
+#define SID_PRM_VLIMIT         3u
+#define SID_PRM_GAIN(c)        (4u + (uint32_t)(c))
+#define SID_PRM_OFFSET(c)      (8u + (uint32_t)(c))
+#define SID_PRM_KP_D           12u
+#define SID_PRM_KI_D           13u
+#define SID_PRM_KP_Q           14u
+#define SID_PRM_KI_Q           15u
+#define SID_PRM_KB             16u
+#define SID_PRM_R              17u
+#define SID_PRM_LD             18u
+#define SID_PRM_LQ             19u
+#define SID_PRM_PSI            20u
+#define SID_PRM_TS             21u
+#define SID_PRM_WSCALE         22u
+#define SID_PRM_VDC_MIN        23u
+
+#define SID_PRM_MODE_LAW_SHIFT 0u
+#define SID_PRM_MODE_SAMPLE_SHIFT 2u
+#define SID_PRM_MODE_ASYNC     (1u << 4)
+#define SID_PRM_MODE_LOAD_SHIFT 5u
+#define SID_PRM_MODE_FF        (1u << 7)
+
+#define SID_LAW_PI             0u
+#define SID_LAW_DEADBEAT       1u
+#define SID_LAW_HYST_VAR       2u
+#define SID_LAW_HYST_LIM       3u
+#define SID_SAMPLE_ZERO        0u
+#define SID_SAMPLE_PERIOD      1u
+#define SID_SAMPLE_BOTH        2u
+#define SID_SAMPLE_QUAD        3u
+#define SID_LOAD_ZERO          0u
+#define SID_LOAD_PERIOD        1u
+#define SID_LOAD_BOTH          2u
+#define SID_LOAD_IMMEDIATE     3u
+
+/* coefficient words: value = mant * 2^(exp - 17) */
+#define SID_COEF(mant, exp)    ((((uint32_t)(exp) & 0x3Fu) << 24) | ((uint32_t)(mant) & 0x3FFFFu))
+
+/* configuration and status word ranges per unit */
+#define SID_CFG_SDM_FIRST      0u
+#define SID_CFG_PWM_FIRST      16u
+#define SID_CFG_ENC_FIRST      24u
+#define SID_CFG_PROT_FIRST     32u
+#define SID_CFG_SCHED_FIRST    40u
+#define SID_CFG_DP_FIRST       48u
+#define SID_ST_SDM_FIRST       0u
+#define SID_ST_ENC_FIRST       16u
+#define SID_ST_PROT_FIRST      24u
+#define SID_ST_SCHED_FIRST     32u
+#define SID_ST_PWM_FIRST       40u
+#define SID_ST_DP_FIRST        48u
+
+/* trip causes */
+#define SID_CAUSE_CMP_HIGH(c)  (1u << (0u + (uint32_t)(c)))
+#define SID_CAUSE_CMP_LOW(c)   (1u << (4u + (uint32_t)(c)))
+#define SID_CAUSE_DRV_FAULT(k) (1u << (8u + (uint32_t)(k)))
+#define SID_CAUSE_ENCODER      (1u << 11)
+#define SID_CAUSE_STUCK        (1u << 12)
+#define SID_CAUSE_CLK_MISSING  (1u << 13)
+#define SID_CAUSE_LOCK         (1u << 14)
+#define SID_CAUSE_OVERRUN      (1u << 15)
+#define SID_CAUSE_MISSED       (1u << 16)
+#define SID_CAUSE_GATE_CONFLICT (1u << 17)
+#define SID_CAUSE_RESET        (1u << 18)
+
+#endif
