@@ -1,0 +1,33 @@
+TOP := sid_foc_top
+RTL_F := rtl/sid_foc.f
+SVA_F := rtl/sid_foc_sva.f
+BUILD := build
+SEED ?= 1
+JOBS ?= $(shell nproc)
+
+include tools/tools.mk
+
+.PHONY: all lint lint-verilator lint-slang test elab clean
+
+all: lint test elab
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall -Wno-fatal --top-module $(TOP) -f $(RTL_F) lint/verilator.vlt 2>&1 | tee $(BUILD)/lint_verilator.log
+	@! grep -q '^%\(Warning\|Error\)' $(BUILD)/lint_verilator.log
+
+lint-slang:
+	@mkdir -p $(BUILD)
+	slang --top $(TOP) -f $(RTL_F) -Weverything -Wno-unused-but-set-variable 2>&1 | tee $(BUILD)/lint_slang.log
+	@grep -q 'Build succeeded: 0 errors, 0 warnings' $(BUILD)/lint_slang.log
+
+test:
+	python3 dv/run_tests.py --seed $(SEED) --jobs $(JOBS) --build $(BUILD)/test
+
+elab:
+	@mkdir -p $(BUILD)
+	$(ELAB_CMD) 2>&1 | tee $(BUILD)/elab.log
+
+clean:
+	rm -rf $(BUILD)
