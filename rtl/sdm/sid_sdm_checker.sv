@@ -1,0 +1,129 @@
+module sid_sdm_checker
+  import sid_pkg::*;
+  import sid_sdm_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // divider
+    input logic tick_i,
+    input logic [DIV_W-1:0] count_i,
+    input logic [DIV_W-1:0] div_i,
+
+    // channels
+    input logic run_i,
+    input logic [CH_PER_AXIS-1:0] enable_i,
+    input logic [CH_PER_AXIS-1:0] active_i,
+    input logic [CH_PER_AXIS-1:0] sd_clk_i,
+
+    // decimation
+    input logic sample_event_i,
+    input logic sample_valid_i,
+    input logic [CH_PER_AXIS-1:0] settled_i,
+    input logic locked_i,
+    input logic lock_lost_i,
+
+    // comparator
+    input logic comp_valid_i,
+    input sid_comp_t comp_value_i[CH_PER_AXIS],
+    input logic [CH_PER_AXIS-1:0] ready_i,
+    input logic [CH_PER_AXIS-1:0] over_high_i,
+    input logic [CH_PER_AXIS-1:0] under_low_i,
+    input logic [NUM_LEGS-1:0] current_pos_i,
+    input logic [NUM_LEGS-1:0] current_neg_i,
+
+    // faults
+    input logic stuck_i,
+    input logic clk_missing_i
+);
+
+  localparam logic [DIV_W-1:0] RISE_COUNT = DIV_W'(1);
+  localparam sid_comp_t COMP_SPAN = sid_comp_t'((COMP_OSR_MAX ** 3) / 2);
+
+  logic event_seen_q;
+
+  // an event waits for its valid
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || !run_i) begin
+      event_seen_q <= 1'b0;
+    end else if (sample_event_i) begin
+      event_seen_q <= 1'b1;
+    end else if (sample_valid_i) begin
+      event_seen_q <= 1'b0;
+    end
+  end
+
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  // modulator period
+  a_tick_spacing :
+  assert property ($past(rst_ni) && tick_i |=> !tick_i [* DIV_MIN - 1]);
+  a_div_range :
+  assert property (div_i >= DIV_LOW && div_i <= DIV_HIGH);
+
+  for (genvar c = 0; c < CH_PER_AXIS; c++) begin : g_channel
+    // full pulses only
+    a_pin_rise :
+    assert property ($rose(sd_clk_i[c]) |-> count_i == RISE_COUNT);
+    a_pin_fall :
+    assert property ($fell(sd_clk_i[c]) |-> count_i == (div_i >> 1) + 1'b1);
+
+    // disabled pin stays low
+    a_pin_disabled :
+    assert property (tick_i && $past(!enable_i[c]) |=> !sd_clk_i[c]);
+    a_active_enabled :
+    assert property (active_i[c] |-> enable_i[c]);
+
+    // settled only when locked and active
+    a_settled_locked :
+    assert property (sample_valid_i && settled_i[c] |-> locked_i);
+    a_settled_active :
+    assert property (!active_i[c] |=> !settled_i[c]);
+
+    // comparator flags
+    a_flags_ready :
+    assert property (over_high_i[c] || under_low_i[c] |-> ready_i[c]);
+    a_flags_inactive :
+    assert property (!active_i[c] |=> !over_high_i[c] && !under_low_i[c] && !ready_i[c]);
+    a_value_range :
+    assert property (comp_valid_i |->
+        comp_value_i[c] >= -COMP_SPAN && comp_value_i[c] <= COMP_SPAN);
+  end
+
+  for (genvar k = 0; k < NUM_LEGS; k++) begin : g_leg
+    a_sign_exclusive :
+    assert property (!(current_pos_i[k] && current_neg_i[k]));
+    a_sign_ready :
+    assert property (current_pos_i[k] || current_neg_i[k] |-> ready_i[k]);
+  end
+
+  // valid only after an event
+  a_valid_after_event :
+  assert property (sample_valid_i |-> event_seen_q);
+  a_valid_pulse :
+  assert property (sample_valid_i |=> !sample_valid_i);
+  a_comp_valid_pulse :
+  assert property (comp_valid_i |=> !comp_valid_i);
+  a_lost_pulse :
+  assert property (lock_lost_i |=> !lock_lost_i);
+  a_lost_unlocked :
+  assert property (lock_lost_i |-> !locked_i);
+  a_stopped_quiet :
+  assert property (!run_i |=> !sample_valid_i && !comp_valid_i && !locked_i);
+
+  // faults need an active channel
+  a_stuck_active :
+  assert property (stuck_i |-> $past(active_i) != '0);
+  a_missing_active :
+  assert property (clk_missing_i |-> $past(active_i) != '0);
+
+  c_locked_valid :
+  cover property (sample_valid_i && settled_i == '1);
+  c_lock_lost :
+  cover property (lock_lost_i);
+  c_over_high :
+  cover property (over_high_i != '0);
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/sdm/sid_sdm_checker.sv
+rtl/sdm/sid_sdm_bind.sv
