@@ -66,7 +66,7 @@ interface sid_cfg_if;
   );
 
   modport sched(
-      input axis_enable, ref_dq, prm, cfg, commit_pending,
+      input axis_enable, ch_enable, ref_dq, prm, cfg, commit_pending,
       output apply, sched_status, evt_overrun, evt_skipped
   );
 

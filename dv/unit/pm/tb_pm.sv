@@ -1,0 +1,460 @@
+module tb_pm;
+  import sid_pkg::*;
+
+  localparam longint WATCHDOG_CYCLES = 200_000;
+
+  typedef enum int {
+    M_RUN,
+    M_STOP,
+    M_PARKED,
+    M_WAKE
+  } model_state_e;
+
+  logic clk;
+  logic rst_n;
+  logic presetn;
+  longint cycle;
+  int errors;
+
+  sid_cfg_if cfg ();
+  sid_pm_if pm ();
+  sid_angle_if angle ();
+
+  logic clk_dp;
+  logic clk_cordic;
+  logic [NUM_AXES-1:0] clk_axis;
+  logic clk_cap;
+
+  sid_pm u_dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .presetn_i(presetn),
+      .cfg(cfg),
+      .pm(pm),
+      .angle(angle),
+      .clk_dp_o(clk_dp),
+      .clk_cordic_o(clk_cordic),
+      .clk_axis_o(clk_axis),
+      .clk_cap_o(clk_cap)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  task automatic fail(input string text);
+    errors++;
+    $error("cycle %0d: %s", cycle, text);
+  endtask
+
+  // test controls, driven on the falling edge
+  logic tb_rst_n;
+  logic tb_presetn;
+  logic tb_park;
+  logic [NUM_AXES-1:0] tb_axis_enable;
+  logic tb_dp_request;
+  logic tb_dp_busy;
+  logic tb_req_valid;
+  logic tb_cordic_busy;
+  logic tb_cap_busy;
+
+  always @(negedge clk) begin
+    rst_n = tb_rst_n;
+    presetn = tb_presetn;
+    cfg.park_request = tb_park;
+    cfg.axis_enable = tb_axis_enable;
+    pm.dp_request = tb_dp_request;
+    pm.dp_busy = tb_dp_busy;
+    angle.req_valid = tb_req_valid;
+    pm.cordic_busy = tb_cordic_busy;
+    pm.cap_busy = tb_cap_busy;
+  end
+
+  // gated clock edges
+  longint edges_dp;
+  longint edges_cordic;
+  longint edges_axis[NUM_AXES];
+  longint edges_cap;
+
+  always @(posedge clk_dp) edges_dp++;
+  always @(posedge clk_cordic) edges_cordic++;
+  always @(posedge clk_cap) edges_cap++;
+  for (genvar n = 0; n < NUM_AXES; n++) begin : g_axis_edges
+    always @(posedge clk_axis[n]) edges_axis[n]++;
+  end
+
+  // reference model, one step per cycle
+  model_state_e m_state;
+  int m_age;
+  logic m_en_dp_q;
+  logic m_en_cordic_q;
+  logic [NUM_AXES-1:0] m_en_axis_q;
+  logic m_en_cap_q;
+  logic m_isolate_q;
+  longint m_count[PM_COUNT_WORDS];
+  int m_parked_events;
+  int o_parked_events;
+  longint m_cycles_parked;
+
+  // expected outputs in the current cycle
+  function automatic logic in_reset();
+    return !rst_n || !presetn;
+  endfunction
+
+  task automatic compare_outputs();
+    logic exp_en_dp;
+    logic exp_en_cordic;
+    logic [NUM_AXES-1:0] exp_en_axis;
+    logic exp_en_cap;
+    logic exp_parked;
+    logic exp_park_stop;
+    logic exp_evt;
+    sid_word_t exp_status;
+    exp_en_dp = m_en_dp_q || in_reset();
+    exp_en_cordic = m_en_cordic_q || in_reset();
+    exp_en_axis = m_en_axis_q | {NUM_AXES{in_reset()}};
+    exp_en_cap = m_en_cap_q || in_reset();
+    exp_parked = (m_state == M_PARKED) || (m_state == M_WAKE);
+    exp_park_stop = m_state != M_RUN;
+    exp_evt = (m_state == M_PARKED) && (m_age == 1);
+
+    if (pm.en_dp !== exp_en_dp) fail($sformatf("en_dp %b, expected %b", pm.en_dp, exp_en_dp));
+    if (pm.en_cordic !== exp_en_cordic) fail("en_cordic differs");
+    if (pm.en_axis !== exp_en_axis) begin
+      fail($sformatf("en_axis %b, expected %b", pm.en_axis, exp_en_axis));
+    end
+    if (pm.en_cap !== exp_en_cap) fail("en_cap differs");
+    if (pm.isolate_dp !== m_isolate_q) fail("isolate_dp differs");
+    if (pm.parked !== exp_parked) fail($sformatf("parked %b, expected %b", pm.parked, exp_parked));
+    if (pm.park_stop !== exp_park_stop) fail("park_stop differs");
+    if (cfg.evt_parked !== exp_evt) fail("evt_parked differs");
+    for (int w = 0; w < PM_COUNT_WORDS; w++) begin
+      if (cfg.pm_count[w] !== sid_word_t'(m_count[w])) begin
+        fail($sformatf("pm_count[%0d] %0d, expected %0d", w, cfg.pm_count[w], m_count[w]));
+      end
+    end
+    exp_status = '0;
+    exp_status[0] = exp_parked;
+    exp_status[1] = exp_park_stop;
+    exp_status[3:2] = 2'(m_state);
+    exp_status[4] = exp_en_dp;
+    exp_status[5] = exp_en_cordic;
+    exp_status[9:6] = exp_en_axis;
+    exp_status[10] = exp_en_cap;
+    exp_status[11] = m_isolate_q;
+    if (cfg.glb_status !== exp_status) begin
+      fail($sformatf("glb_status %h, expected %h", cfg.glb_status, exp_status));
+    end
+    o_parked_events += int'(cfg.evt_parked);
+
+    // counters follow the enables of this cycle at the next edge
+    if (!rst_n) begin
+      for (int w = 0; w < PM_COUNT_WORDS; w++) m_count[w] = 0;
+    end else begin
+      m_count[PM_COUNT_TOTAL]++;
+      m_count[PM_COUNT_DP] += longint'(exp_en_dp);
+      m_count[PM_COUNT_CORDIC] += longint'(exp_en_cordic);
+      for (int n = 0; n < NUM_AXES; n++) m_count[PM_COUNT_AXIS0+n] += longint'(exp_en_axis[n]);
+      m_count[PM_COUNT_CAP] += longint'(exp_en_cap);
+      if (exp_evt) m_parked_events++;
+      if (m_state == M_PARKED) m_cycles_parked++;
+    end
+  endtask
+
+  task automatic model_step();
+    logic idle;
+    model_state_e next;
+    idle = !pm.dp_request && !pm.dp_busy && !angle.req_valid && !pm.cordic_busy;
+
+    if (in_reset()) begin
+      m_en_dp_q = 1'b1;
+      m_en_cordic_q = 1'b1;
+      m_en_axis_q = '1;
+      m_en_cap_q = 1'b1;
+    end else begin
+      m_en_dp_q = pm.dp_request || pm.dp_busy;
+      m_en_cordic_q = angle.req_valid || pm.cordic_busy;
+      m_en_axis_q = (m_state == M_PARKED) ? '0 : cfg.axis_enable;
+      m_en_cap_q = pm.cap_busy;
+    end
+    m_isolate_q = !rst_n || !(pm.dp_request || pm.dp_busy);
+
+    if (!rst_n) begin
+      next = M_RUN;
+    end else begin
+      next = m_state;
+      case (m_state)
+        M_RUN: if (cfg.park_request) next = M_STOP;
+        M_STOP: begin
+          if (!cfg.park_request) next = M_RUN;
+          else if ((m_age >= 2) && idle) next = M_PARKED;
+        end
+        M_PARKED: if (!cfg.park_request) next = M_WAKE;
+        M_WAKE: if (m_age >= 2) next = M_RUN;
+        default: next = M_RUN;
+      endcase
+    end
+    if (next != m_state || !rst_n) begin
+      m_age = 1;
+    end else begin
+      m_age++;
+    end
+    m_state = next;
+  endtask
+
+  logic model_started;
+
+  always @(posedge clk) begin
+    if (model_started) begin
+      compare_outputs();
+      model_step();
+    end
+    cycle++;
+  end
+
+  task automatic wait_cycles(input int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic idle_inputs();
+    tb_park = 1'b0;
+    tb_axis_enable = '0;
+    tb_dp_request = 1'b0;
+    tb_dp_busy = 1'b0;
+    tb_req_valid = 1'b0;
+    tb_cordic_busy = 1'b0;
+    tb_cap_busy = 1'b0;
+  endtask
+
+  task automatic core_reset(input int length);
+    tb_rst_n = 1'b0;
+    wait_cycles(length);
+    tb_rst_n = 1'b1;
+    wait_cycles(1);
+  endtask
+
+  // one gated edge per cycle with the enable high, counted from a base taken between edges
+  longint base_edges[PM_COUNT_WORDS];
+  longint base_count[PM_COUNT_WORDS];
+
+  function automatic longint edges_of(input int word);
+    case (word)
+      PM_COUNT_DP: return edges_dp;
+      PM_COUNT_CORDIC: return edges_cordic;
+      PM_COUNT_CAP: return edges_cap;
+      default: return edges_axis[word-PM_COUNT_AXIS0];
+    endcase
+  endfunction
+
+  task automatic clear_edges();
+    for (int w = PM_COUNT_DP; w < PM_COUNT_WORDS; w++) begin
+      base_edges[w] = edges_of(w);
+      base_count[w] = m_count[w];
+    end
+  endtask
+
+  task automatic check_gated_edges(input string name);
+    for (int w = PM_COUNT_DP; w < PM_COUNT_WORDS; w++) begin
+      if (edges_of(w) - base_edges[w] != m_count[w] - base_count[w]) begin
+        fail($sformatf(
+             "%s: %0d gated edges in domain %0d, expected %0d",
+             name,
+             edges_of(
+                 w
+             ) - base_edges[w],
+             w,
+             m_count[w] - base_count[w]
+             ));
+      end
+    end
+  endtask
+
+  task automatic test_reset_enables();
+    idle_inputs();
+    tb_rst_n   = 1'b0;
+    tb_presetn = 1'b0;
+    wait_cycles(3);
+    if (!pm.en_dp || !pm.en_cordic || (pm.en_axis != '1) || !pm.en_cap) fail("enables in reset");
+    tb_presetn = 1'b1;
+    wait_cycles(2);
+    if (!pm.en_dp || (pm.en_axis != '1)) fail("enables in core reset");
+    tb_rst_n = 1'b1;
+    wait_cycles(3);
+    if (pm.en_dp || pm.en_cordic || (pm.en_axis != '0) || pm.en_cap) fail("enables after reset");
+    tb_presetn = 1'b0;
+    wait_cycles(3);
+    if (!pm.en_dp || (pm.en_axis != '1) || !pm.en_cap) fail("enables in host reset");
+    tb_presetn = 1'b1;
+    wait_cycles(3);
+    core_reset(2);
+    clear_edges();
+  endtask
+
+  task automatic test_domains();
+    tb_dp_request = 1'b1;
+    wait_cycles(1);
+    tb_dp_request = 1'b0;
+    tb_dp_busy = 1'b1;
+    wait_cycles(20);
+    tb_dp_busy   = 1'b0;
+    tb_req_valid = 1'b1;
+    wait_cycles(2);
+    tb_req_valid   = 1'b0;
+    tb_cordic_busy = 1'b1;
+    wait_cycles(17);
+    tb_cordic_busy = 1'b0;
+    tb_cap_busy = 1'b1;
+    wait_cycles(5);
+    tb_cap_busy = 1'b0;
+    tb_axis_enable = 4'b0101;
+    wait_cycles(10);
+    tb_axis_enable = 4'b1111;
+    wait_cycles(10);
+    check_gated_edges("domains");
+  endtask
+
+  task automatic test_park();
+    int parked_before;
+    parked_before = m_parked_events;
+    tb_axis_enable = 4'b1011;
+    tb_dp_busy = 1'b1;
+    tb_park = 1'b1;
+    wait_cycles(10);
+    if (!pm.park_stop || pm.parked) fail("park: stop while the datapath is busy");
+    tb_dp_busy = 1'b0;
+    tb_cordic_busy = 1'b1;
+    wait_cycles(4);
+    if (pm.parked) fail("park: entered while the cordic is busy");
+    tb_cordic_busy = 1'b0;
+    wait_cycles(6);
+    if (!pm.parked || (pm.en_axis != '0) || pm.en_dp) fail("park: not parked");
+    wait_cycles(20);
+    tb_park = 1'b0;
+    wait_cycles(6);
+    if (pm.parked || pm.park_stop || (pm.en_axis != 4'b1011)) fail("park: not left");
+    if (m_parked_events != parked_before + 1) fail("park: parked event count");
+
+    // request withdrawn during the stop phase
+    tb_dp_request = 1'b1;
+    tb_park = 1'b1;
+    wait_cycles(5);
+    tb_park = 1'b0;
+    wait_cycles(3);
+    tb_dp_request = 1'b0;
+    wait_cycles(3);
+    if (m_parked_events != parked_before + 1 || pm.park_stop) fail("park: aborted stop");
+
+    // the shortest park
+    tb_park = 1'b1;
+    wait_cycles(3);
+    tb_park = 1'b0;
+    wait_cycles(6);
+    check_gated_edges("park");
+  endtask
+
+  task automatic test_reset_in_park();
+    tb_axis_enable = 4'b1111;
+    tb_park = 1'b1;
+    wait_cycles(10);
+    if (!pm.parked) fail("reset in park: not parked");
+
+    // host reset alone: the host clears the park request and the enables
+    tb_presetn = 1'b0;
+    tb_park = 1'b0;
+    tb_axis_enable = '0;
+    wait_cycles(4);
+    tb_presetn = 1'b1;
+    wait_cycles(6);
+    if (pm.parked || (pm.en_axis != '0)) fail("reset in park: host reset");
+    check_gated_edges("host reset");
+
+    // core reset in park
+    tb_axis_enable = 4'b0011;
+    tb_park = 1'b1;
+    wait_cycles(10);
+    tb_rst_n = 1'b0;
+    wait_cycles(3);
+    tb_rst_n = 1'b1;
+    clear_edges();
+    wait_cycles(1);
+    if (pm.parked || !pm.park_stop) fail("reset in park: core reset restarts park entry");
+    tb_park = 1'b0;
+    wait_cycles(10);
+    check_gated_edges("core reset");
+  endtask
+
+  task automatic test_random(input int steps);
+    for (int i = 0; i < steps; i++) begin
+      // the scheduler requests nothing during park, and a stopped datapath stays idle
+      tb_dp_request = ($urandom_range(3) == 0) && !pm.park_stop;
+      tb_dp_busy = ($urandom_range(2) == 0) && !pm.parked && !(pm.park_stop && !tb_dp_busy);
+      tb_req_valid = ($urandom_range(5) == 0);
+      tb_cordic_busy = ($urandom_range(4) == 0);
+      tb_cap_busy = ($urandom_range(6) == 0);
+      if ($urandom_range(40) == 0) tb_axis_enable = 4'($urandom);
+      if ($urandom_range(60) == 0) tb_park = !tb_park;
+      if ($urandom_range(2000) == 0) tb_presetn = 1'b0;
+      else tb_presetn = 1'b1;
+      wait_cycles(1);
+    end
+    tb_presetn = 1'b1;
+    idle_inputs();
+    wait_cycles(10);
+    check_gated_edges("random");
+  endtask
+
+  initial begin
+    int seed;
+    errors = 0;
+    cycle = 0;
+    m_parked_events = 0;
+    o_parked_events = 0;
+    m_cycles_parked = 0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    tb_rst_n   = 1'b0;
+    tb_presetn = 1'b0;
+    idle_inputs();
+    m_state = M_RUN;
+    m_age = 1;
+    m_en_dp_q = 1'b1;
+    m_en_cordic_q = 1'b1;
+    m_en_axis_q = '1;
+    m_en_cap_q = 1'b1;
+    m_isolate_q = 1'b1;
+    for (int w = 0; w < PM_COUNT_WORDS; w++) m_count[w] = 0;
+    edges_dp = 0;
+    edges_cordic = 0;
+    edges_cap = 0;
+    for (int n = 0; n < NUM_AXES; n++) edges_axis[n] = 0;
+    clear_edges();
+    wait_cycles(1);
+    model_started = 1'b1;
+
+    test_reset_enables();
+    test_domains();
+    test_park();
+    test_reset_in_park();
+    test_random(20000);
+
+    if (o_parked_events != m_parked_events) fail("parked event count");
+    if (m_cycles_parked == 0) fail("random run never parked");
+    if (errors == 0) begin
+      $display("TEST PASSED tb_pm");
+    end else begin
+      $display("TEST FAILED tb_pm (%0d errors)", errors);
+      $error("tb_pm failed");
+    end
+    $finish;
+  end
+
+  initial begin
+    model_started = 1'b0;
+    wait (cycle >= WATCHDOG_CYCLES);
+    $display("TEST FAILED tb_pm (watchdog at cycle %0d)", cycle);
+    $error("watchdog");
+    $finish;
+  end
+
+endmodule

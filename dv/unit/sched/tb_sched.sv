@@ -1,0 +1,1282 @@
+module tb_sched;
+  import sid_pkg::*;
+
+  localparam longint WATCHDOG_CYCLES = 1_000_000;
+  localparam longint TIME_WRAP = longint'(1) << TIME_W;
+  localparam int CTRL_WORD = CFG_SCHED_FIRST;
+  localparam int ST_JOBS = ST_SCHED_FIRST + 0;
+  localparam int ST_OVERRUN = ST_SCHED_FIRST + 1;
+  localparam int ST_SKIPPED = ST_SCHED_FIRST + 2;
+  localparam int ST_LATENCY = ST_SCHED_FIRST + 3;
+  localparam int ST_APPLY = ST_SCHED_FIRST + 4;
+  localparam int ST_STATE = ST_SCHED_FIRST + 5;
+
+  logic clk;
+  logic rst_n;
+  longint cycle;
+  longint release_cycle;
+  int errors;
+
+  sid_cfg_if cfg ();
+  sid_pm_if pm ();
+  sid_event_if events ();
+  sid_sample_if sample ();
+  sid_angle_if angle ();
+  sid_job_if job ();
+  sid_vref_if vref ();
+  sid_trip_if trip ();
+  sid_fault_if fault ();
+
+  sid_sched u_dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .cfg(cfg),
+      .pm(pm),
+      .events(events),
+      .sample(sample),
+      .angle(angle),
+      .job(job),
+      .vref(vref),
+      .trip(trip),
+      .fault(fault)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  task automatic fail(input string text);
+    errors++;
+    $error("cycle %0d: %s", cycle, text);
+  endtask
+
+  // test controls, copied onto the interfaces by the drivers below
+  logic [NUM_AXES-1:0] tb_axis_enable;
+  sid_word_t tb_ctrl[NUM_AXES];
+  sid_word_t tb_ref[NUM_AXES];
+  sid_omega_t tb_omega[NUM_AXES];
+  logic [NUM_AXES-1:0] tb_override;
+  logic [NUM_AXES-1:0] tb_tripped;
+  logic tb_park_stop;
+  logic tb_parked;
+  logic tb_dp_block;
+  int dp_len_control;
+  int dp_len_prep;
+  sid_prm_mode_t shadow_mode[NUM_AXES];
+  logic [NUM_AXES-1:0] commit_request;
+  logic [NUM_AXES-1:0] load_request;
+
+  // scheduled stimulus
+  typedef enum int {
+    STIM_EVENT,
+    STIM_SAMPLE,
+    STIM_PAIR,
+    STIM_READY,
+    STIM_RELEASE
+  } stim_kind_e;
+
+  typedef struct {
+    longint at;
+    stim_kind_e kind;
+    int axis;
+    int deadline;
+    logic [CH_PER_AXIS*SAMPLE_W-1:0] data;
+    logic [CH_PER_AXIS-1:0] settled;
+    logic [CH_PER_AXIS-1:0] fault;
+    sid_pair_e pair;
+    sid_trig_t sin_value;
+    sid_trig_t cos_value;
+  } stim_t;
+
+  stim_t stim_q[$];
+
+  function automatic stim_t blank_stim();
+    stim_t item;
+    item.at = 0;
+    item.kind = STIM_EVENT;
+    item.axis = 0;
+    item.deadline = 0;
+    item.data = '0;
+    item.settled = '0;
+    item.fault = '0;
+    item.pair = PAIR_PARK;
+    item.sin_value = '0;
+    item.cos_value = '0;
+    return item;
+  endfunction
+
+  task automatic push_stim(input stim_t item);
+    stim_q.push_back(item);
+  endtask
+
+  task automatic schedule_event(input int axis, input longint at, input int deadline);
+    stim_t item;
+    item = blank_stim();
+    item.kind = STIM_EVENT;
+    item.at = at;
+    item.axis = axis;
+    item.deadline = deadline;
+    push_stim(item);
+  endtask
+
+  task automatic schedule_samples(input int axis, input longint at, input logic [3:0] settled,
+                                  input logic [3:0] fault_bits);
+    stim_t item;
+    item = blank_stim();
+    item.kind = STIM_SAMPLE;
+    item.at = at;
+    item.axis = axis;
+    for (int c = 0; c < CH_PER_AXIS; c++) begin
+      item.data[c*SAMPLE_W+:SAMPLE_W] = SAMPLE_W'($urandom);
+    end
+    item.settled = settled;
+    item.fault   = fault_bits;
+    push_stim(item);
+  endtask
+
+  task automatic schedule_pair(input int axis, input longint at, input sid_pair_e pair);
+    stim_t item;
+    item = blank_stim();
+    item.kind = STIM_PAIR;
+    item.at = at;
+    item.axis = axis;
+    item.pair = pair;
+    item.sin_value = sid_trig_t'($urandom);
+    item.cos_value = sid_trig_t'($urandom);
+    push_stim(item);
+  endtask
+
+  task automatic schedule_pulse(input stim_kind_e kind, input int axis, input longint at);
+    stim_t item;
+    item = blank_stim();
+    item.kind = kind;
+    item.at = at;
+    item.axis = axis;
+    push_stim(item);
+  endtask
+
+  // an event with both pairs and its samples; returns the cycle of the last input
+  task automatic full_event(input int axis, input longint at, input int deadline,
+                            input int pair_delay, input int sample_delay, input logic [3:0] settled,
+                            input logic [3:0] fault_bits, output longint last);
+    schedule_event(axis, at, deadline);
+    schedule_pair(axis, at + longint'(pair_delay), PAIR_PARK);
+    schedule_pair(axis, at + longint'(pair_delay) + 1, PAIR_OUT);
+    schedule_samples(axis, at + longint'(sample_delay), settled, fault_bits);
+    last = at + longint'(sample_delay);
+    if (pair_delay + 1 > sample_delay) last = at + longint'(pair_delay) + 1;
+  endtask
+
+  // stimulus driver, on the falling edge
+  always @(negedge clk) begin
+    logic pair_sent;
+    events.job_event = '0;
+    sample.valid = '0;
+    angle.res_valid = 1'b0;
+    events.compares_ready = '0;
+    trip.released = '0;
+    pair_sent = 1'b0;
+
+    for (int i = 0; i < stim_q.size();) begin
+      stim_t item;
+      logic  take;
+      item = stim_q[i];
+      take = 1'b0;
+      if (item.kind == STIM_PAIR) begin
+        take = (item.at <= cycle) && !pair_sent;
+      end else begin
+        take = item.at <= cycle;
+      end
+      if (take) begin
+        case (item.kind)
+          STIM_EVENT: begin
+            events.job_event[item.axis] = 1'b1;
+            events.deadline[item.axis]  = sid_time_t'(item.deadline);
+          end
+          STIM_SAMPLE: begin
+            sample.valid[item.axis] = 1'b1;
+            for (int c = 0; c < CH_PER_AXIS; c++) begin
+              sample.data[item.axis][c] = item.data[c*SAMPLE_W+:SAMPLE_W];
+            end
+            sample.settled[item.axis] = item.settled;
+            sample.fault[item.axis]   = item.fault;
+          end
+          STIM_PAIR: begin
+            angle.res_valid = 1'b1;
+            angle.res_axis = AXIS_W'(item.axis);
+            angle.res_pair = item.pair;
+            angle.res_sin = item.sin_value;
+            angle.res_cos = item.cos_value;
+            pair_sent = 1'b1;
+          end
+          STIM_READY: events.compares_ready[item.axis] = 1'b1;
+          STIM_RELEASE: trip.released[item.axis] = 1'b1;
+          default: ;
+        endcase
+        stim_q.delete(i);
+      end else begin
+        i++;
+      end
+    end
+
+    cfg.axis_enable = tb_axis_enable;
+    for (int n = 0; n < NUM_AXES; n++) begin
+      cfg.cfg[n][CTRL_WORD] = tb_ctrl[n];
+      cfg.ch_enable[n] = 4'hF;
+      cfg.ref_dq[n] = tb_ref[n];
+      angle.omega[n] = tb_omega[n];
+    end
+    trip.override = tb_override;
+    trip.tripped = tb_tripped;
+    pm.park_stop = tb_park_stop;
+    pm.parked = tb_parked;
+  end
+
+  // host model: copies the shadow mode word in the cycle after apply
+  logic [NUM_AXES-1:0] apply_seen;
+
+  always @(posedge clk) begin
+    apply_seen <= cfg.apply;
+    for (int n = 0; n < NUM_AXES; n++) begin
+      if (load_request[n]) begin
+        cfg.prm[n][PRM_MODE] <= shadow_mode[n];
+      end else if (apply_seen[n]) begin
+        cfg.prm[n][PRM_MODE] <= shadow_mode[n];
+      end
+      if (commit_request[n]) begin
+        cfg.commit_pending[n] <= 1'b1;
+      end else if (apply_seen[n] || !rst_n) begin
+        cfg.commit_pending[n] <= 1'b0;
+      end
+    end
+  end
+
+  // datapath model: busy for the job length, done in its last cycle
+  int dp_left;
+  logic dp_control;
+  logic dp_hold;
+  logic [AXIS_W-1:0] dp_axis;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dp_left  <= 0;
+      job.busy <= 1'b0;
+      job.done <= 1'b0;
+    end else if (job.issue) begin
+      int length;
+      length = (job.kind == JOB_CONTROL) ? dp_len_control : dp_len_prep;
+      job.busy <= 1'b1;
+      job.done <= (length == 1);
+      dp_left <= length - 1;
+      dp_control <= job.kind == JOB_CONTROL;
+      dp_hold <= job.hold;
+      dp_axis <= job.axis;
+      if (job.busy) begin
+        fail("issue while the datapath model is busy");
+      end
+    end else if (dp_left != 0) begin
+      dp_left  <= dp_left - 1;
+      job.done <= (dp_left == 1);
+    end else begin
+      if (job.done && dp_control && !dp_hold) begin
+        schedule_pulse(STIM_READY, int'(dp_axis), cycle + 6);
+      end
+      job.done <= 1'b0;
+      job.busy <= 1'b0;
+    end
+  end
+
+  // power manager model: registered datapath enable
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pm.en_dp <= 1'b1;
+    end else begin
+      pm.en_dp <= !tb_dp_block && (pm.dp_request || job.busy);
+    end
+  end
+
+  // reference model of the scheduling rules
+  typedef struct {
+    logic   trig;
+    logic   samples;
+    logic   park;
+    logic   out;
+    logic   late;
+    longint deadline;
+  } model_slot_t;
+
+  model_slot_t slot[NUM_AXES];
+  model_slot_t prev_slot[NUM_AXES];
+  logic [CH_PER_AXIS*SAMPLE_W-1:0] m_data[NUM_AXES];
+  logic [CH_PER_AXIS*SAMPLE_W-1:0] prev_data[NUM_AXES];
+  logic m_bad[NUM_AXES];
+  logic prev_bad[NUM_AXES];
+  sid_trig_t m_pair[NUM_AXES][4];
+  sid_trig_t prev_pair[NUM_AXES][4];
+  logic prev_ready[NUM_AXES];
+  logic prev_late_final[NUM_AXES];
+  logic prev_retrigger[NUM_AXES];
+  logic prev_override[NUM_AXES];
+  sid_law_e prev_law[NUM_AXES];
+  sid_word_t prev_ref[NUM_AXES];
+  sid_omega_t prev_omega[NUM_AXES];
+  logic prev_init_request[NUM_AXES];
+  logic prev_law_to_pi[NUM_AXES];
+  logic prev_commit_pending[NUM_AXES];
+  logic prev_free[NUM_AXES];
+  int prev_prep_count[NUM_AXES];
+  logic late_prev_cycle[NUM_AXES];
+  logic provisional_refill[NUM_AXES];
+  logic m_init_request[NUM_AXES];
+  sid_law_e m_law_prev[NUM_AXES];
+  logic m_enable_prev[NUM_AXES];
+  logic m_parked_prev;
+  int m_prep_count[NUM_AXES];
+  int m_miss_run[NUM_AXES];
+  logic m_run_valid;
+  int m_run_axis;
+  longint m_run_deadline;
+  logic m_run_late;
+  logic expect_pick;
+  logic expect_apply[NUM_AXES];
+  logic [NUM_AXES-1:0] apply_history[3];
+  logic reserve_active;
+  int reserve_axis;
+  longint reserve_issue_cycle;
+  longint latency_start[NUM_AXES];
+  logic latency_running[NUM_AXES];
+
+  // expected and observed counts
+  int e_jobs[NUM_AXES];
+  int e_refill[NUM_AXES];
+  int e_late[NUM_AXES];
+  int e_skip[NUM_AXES];
+  int e_overrun_pulses[NUM_AXES];
+  int e_missed_pulses[NUM_AXES];
+  int e_apply_job[NUM_AXES];
+  int e_apply_free[NUM_AXES];
+  int e_preps[NUM_AXES];
+  int e_latency_last[NUM_AXES];
+  int e_latency_max[NUM_AXES];
+  int o_overrun_pulses[NUM_AXES];
+  int o_overrun_events[NUM_AXES];
+  int o_skip_pulses[NUM_AXES];
+  int o_missed_pulses[NUM_AXES];
+
+  // issued jobs, for the directed checks
+  typedef struct {
+    longint at;
+    int axis;
+    sid_job_kind_e kind;
+    logic init;
+    logic hold;
+    sid_law_e law;
+  } issued_t;
+
+  issued_t issued_q[$];
+  longint apply_cycle[NUM_AXES];
+
+  function automatic logic earlier(input longint deadline_a, input int axis_a,
+                                   input longint deadline_b, input int axis_b);
+    if (deadline_a != deadline_b) begin
+      return deadline_a < deadline_b;
+    end
+    return axis_a < axis_b;
+  endfunction
+
+  function automatic int missed_limit(input int axis);
+    return int'(tb_ctrl[axis][7:0]);
+  endfunction
+
+  function automatic int prep_chunks(input int axis);
+    return int'(tb_ctrl[axis][11:8]);
+  endfunction
+
+  function automatic logic [3:0] ch_ignore(input int axis);
+    return tb_ctrl[axis][15:12];
+  endfunction
+
+  task automatic count_miss(input int axis, input logic clear_run);
+    int next;
+    next = m_miss_run[axis] + 1;
+    if ((missed_limit(axis) != 0) && (next == missed_limit(axis))) begin
+      e_missed_pulses[axis]++;
+    end
+    m_miss_run[axis] = clear_run ? 0 : next;
+  endtask
+
+  task automatic model_reset();
+    for (int n = 0; n < NUM_AXES; n++) begin
+      slot[n] = '{default: '0};
+      prev_slot[n] = '{default: '0};
+      m_bad[n] = 1'b1;
+      prev_ready[n] = 1'b0;
+      provisional_refill[n] = 1'b0;
+      late_prev_cycle[n] = 1'b0;
+      m_init_request[n] = 1'b1;
+      m_law_prev[n] = LAW_PI;
+      m_enable_prev[n] = 1'b0;
+      m_prep_count[n] = 0;
+      m_miss_run[n] = 0;
+      expect_apply[n] = 1'b0;
+      latency_running[n] = 1'b0;
+      e_jobs[n] = 0;
+      e_refill[n] = 0;
+      e_late[n] = 0;
+      e_skip[n] = 0;
+      e_overrun_pulses[n] = 0;
+      e_missed_pulses[n] = 0;
+      e_apply_job[n] = 0;
+      e_apply_free[n] = 0;
+      e_preps[n] = 0;
+      e_latency_last[n] = 0;
+      e_latency_max[n] = 0;
+      o_overrun_pulses[n] = 0;
+      o_overrun_events[n] = 0;
+      o_skip_pulses[n] = 0;
+      o_missed_pulses[n] = 0;
+    end
+    m_parked_prev = 1'b0;
+    m_run_valid = 1'b0;
+    expect_pick = 1'b0;
+    reserve_active = 1'b0;
+    for (int h = 0; h < 3; h++) begin
+      apply_history[h] = '0;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_reset();
+    end else begin
+      model_step();
+    end
+    cycle++;
+  end
+
+  task automatic check_issue();
+    int a;
+    a = int'(job.axis);
+    if (job.kind == JOB_CONTROL) begin
+      issued_t record;
+      logic expected_init;
+      if (!prev_ready[a]) begin
+        fail($sformatf("control job of axis %0d issued from a slot that was not ready", a));
+      end
+      if (reserve_active) begin
+        if (a != reserve_axis) begin
+          fail($sformatf(
+               "axis %0d issued while axis %0d held the apply reservation", a, reserve_axis));
+        end
+      end else begin
+        for (int b = 0; b < NUM_AXES; b++) begin
+          if ((b != a) && prev_ready[b] && earlier(
+                  prev_slot[b].deadline, b, prev_slot[a].deadline, a
+              )) begin
+            fail($sformatf("axis %0d issued ahead of axis %0d with an earlier deadline", a, b));
+          end
+        end
+      end
+      for (int c = 0; c < CH_PER_AXIS; c++) begin
+        if (job.sample[c] !== prev_data[a][c*SAMPLE_W+:SAMPLE_W]) begin
+          fail($sformatf("axis %0d sample %0d differs", a, c));
+        end
+      end
+      if (job.sin_park !== prev_pair[a][0] || job.cos_park !== prev_pair[a][1] ||
+          job.sin_out !== prev_pair[a][2] || job.cos_out !== prev_pair[a][3]) begin
+        fail($sformatf("axis %0d sine or cosine differs", a));
+      end
+      if (job.law !== prev_law[a]) begin
+        fail($sformatf("axis %0d law %0d, expected %0d", a, job.law, prev_law[a]));
+      end
+      if (job.hold !== prev_override[a]) begin
+        fail($sformatf("axis %0d hold %0b, expected %0b", a, job.hold, prev_override[a]));
+      end
+      expected_init = !prev_override[a] && (prev_init_request[a] || prev_law_to_pi[a]);
+      if (job.init !== expected_init) begin
+        fail($sformatf("axis %0d init %0b, expected %0b", a, job.init, expected_init));
+      end
+      if (job.id_ref !== prev_ref[a][15:0] || job.iq_ref !== prev_ref[a][31:16]) begin
+        fail($sformatf("axis %0d references differ", a));
+      end
+      if (job.omega !== prev_omega[a]) begin
+        fail($sformatf("axis %0d speed differs", a));
+      end
+
+      if (prev_retrigger[a]) begin
+        provisional_refill[a] = 1'b0;
+      end else begin
+        slot[a] = '{default: '0};
+      end
+      m_run_valid = 1'b1;
+      m_run_axis = a;
+      m_run_deadline = prev_slot[a].deadline;
+      m_run_late = prev_late_final[a];
+      e_jobs[a]++;
+      m_miss_run[a] = 0;
+      if (!prev_override[a]) begin
+        m_init_request[a] = 1'b0;
+      end
+      reserve_active = 1'b0;
+      record.at = cycle;
+      record.axis = a;
+      record.kind = job.kind;
+      record.init = job.init;
+      record.hold = job.hold;
+      record.law = job.law;
+      issued_q.push_back(record);
+    end else begin
+      issued_t record;
+      for (int b = 0; b < NUM_AXES; b++) begin
+        if (prev_ready[b]) begin
+          fail($sformatf("preparation issued while axis %0d was ready", b));
+        end
+      end
+      if (!prev_commit_pending[a] || (prev_prep_count[a] >= prep_chunks(a))) begin
+        fail($sformatf("preparation of axis %0d without a commit that needs it", a));
+      end
+      m_prep_count[a]++;
+      e_preps[a]++;
+      record.at   = cycle;
+      record.axis = a;
+      record.kind = job.kind;
+      record.init = job.init;
+      record.hold = job.hold;
+      record.law  = job.law;
+      issued_q.push_back(record);
+    end
+  endtask
+
+  task automatic model_step();
+    logic any_ready;
+    logic run_late_now;
+    sid_prm_mode_t mode[NUM_AXES];
+
+    for (int n = 0; n < NUM_AXES; n++) begin
+      mode[n] = sid_prm_mode_t'(cfg.prm[n][PRM_MODE]);
+    end
+
+    // issue of the previous cycle's pick
+    if (reserve_active && (cycle > reserve_issue_cycle)) begin
+      reserve_active = 1'b0;
+    end
+    if (job.issue) begin
+      check_issue();
+    end
+    if (expect_pick && !job.issue && (cfg.apply == '0)) begin
+      fail("a ready slot was not picked while the datapath was free");
+    end
+
+    // apply
+    for (int n = 0; n < NUM_AXES; n++) begin
+      if (cfg.apply[n]) begin
+        if (!prev_commit_pending[n] || (prev_prep_count[n] < prep_chunks(n))) begin
+          fail($sformatf("apply of axis %0d without a prepared commit", n));
+        end
+        if (prev_free[n]) begin
+          e_apply_free[n]++;
+        end else if (prev_ready[n]) begin
+          e_apply_job[n]++;
+          reserve_active = 1'b1;
+          reserve_axis = n;
+          reserve_issue_cycle = cycle + 3;
+        end else begin
+          fail($sformatf("apply of axis %0d with neither a job nor a reason to apply alone", n));
+        end
+        m_prep_count[n] = 0;
+        apply_cycle[n]  = cycle;
+      end else if (expect_apply[n]) begin
+        fail($sformatf("apply of axis %0d expected", n));
+      end
+    end
+
+    // refills of the previous cycle that were not issued
+    for (int n = 0; n < NUM_AXES; n++) begin
+      if (provisional_refill[n]) begin
+        e_refill[n]++;
+        if (!late_prev_cycle[n]) begin
+          e_overrun_pulses[n]++;
+        end
+        count_miss(n, 1'b0);
+        provisional_refill[n] = 1'b0;
+      end
+    end
+
+    // observed pulses
+    for (int n = 0; n < NUM_AXES; n++) begin
+      o_overrun_pulses[n] += int'(fault.overrun[n]);
+      o_overrun_events[n] += int'(cfg.evt_overrun[n]);
+      o_skip_pulses[n] += int'(cfg.evt_skipped[n]);
+      o_missed_pulses[n] += int'(fault.missed[n]);
+      if (fault.overrun[n] !== cfg.evt_overrun[n]) begin
+        fail("overrun fault and event differ");
+      end
+    end
+
+    // snapshot of this cycle's state for the next cycle's issue check
+    any_ready = 1'b0;
+    for (int n = 0; n < NUM_AXES; n++) begin
+      prev_slot[n] = slot[n];
+      prev_data[n] = m_data[n];
+      prev_bad[n]  = m_bad[n];
+      for (int p = 0; p < 4; p++) begin
+        prev_pair[n][p] = m_pair[n][p];
+      end
+      prev_ready[n] = slot[n].trig && slot[n].samples && slot[n].park && slot[n].out && !m_bad[n];
+      any_ready |= prev_ready[n];
+      prev_override[n] = trip.override[n];
+      prev_law[n] = mode[n].law;
+      prev_ref[n] = cfg.ref_dq[n];
+      prev_omega[n] = angle.omega[n];
+      prev_law_to_pi[n] = (mode[n].law == LAW_PI) && (m_law_prev[n] != LAW_PI);
+      prev_init_request[n] = m_init_request[n];
+      prev_commit_pending[n] = cfg.commit_pending[n] && !cfg.apply[n] && !apply_history[0][n];
+      prev_free[n] = !cfg.axis_enable[n] || trip.tripped[n] || pm.parked || (m_miss_run[n] != 0);
+      prev_prep_count[n] = m_prep_count[n];
+      prev_retrigger[n] = 1'b0;
+    end
+
+    // running job
+    run_late_now = 1'b0;
+    if (m_run_valid) begin
+      if (!m_run_late && (cycle >= m_run_deadline)) begin
+        m_run_late   = 1'b1;
+        run_late_now = 1'b1;
+        e_late[m_run_axis]++;
+      end
+      if (job.done) begin
+        m_run_valid = 1'b0;
+      end
+    end
+
+    // slots
+    for (int n = 0; n < NUM_AXES; n++) begin
+      logic trigger;
+      logic clear;
+      logic complete;
+      logic skip;
+      logic late_now;
+      trigger = events.job_event[n] && cfg.axis_enable[n] && !pm.parked;
+      clear = !cfg.axis_enable[n] || pm.parked;
+      complete = slot[n].trig && slot[n].samples && slot[n].park && slot[n].out;
+      skip = complete && m_bad[n];
+      late_now = slot[n].trig && !slot[n].late && (cycle >= slot[n].deadline) && !trigger && !clear;
+      late_prev_cycle[n] = late_now || (run_late_now && (m_run_axis == n));
+      if (late_now) begin
+        e_late[n]++;
+        slot[n].late = 1'b1;
+      end
+      if (late_prev_cycle[n]) begin
+        e_overrun_pulses[n]++;
+      end
+      prev_late_final[n] = slot[n].late;
+      if (skip) begin
+        e_skip[n]++;
+        count_miss(n, clear);
+      end
+
+      if (clear) begin
+        slot[n] = '{default: '0};
+        m_miss_run[n] = 0;
+      end else if (trigger) begin
+        if (slot[n].trig && !skip) begin
+          provisional_refill[n] = 1'b1;
+          prev_retrigger[n] = 1'b1;
+        end
+        slot[n] = '{default: '0};
+        slot[n].trig = 1'b1;
+        slot[n].samples = mode[n].async_enable;
+        slot[n].deadline = cycle + longint'(events.deadline[n]);
+      end else if (skip) begin
+        slot[n] = '{default: '0};
+      end else if (slot[n].trig) begin
+        if (sample.valid[n]) slot[n].samples = 1'b1;
+        if (angle.res_valid && (int'(angle.res_axis) == n)) begin
+          if (angle.res_pair == PAIR_PARK) slot[n].park = 1'b1;
+          else slot[n].out = 1'b1;
+        end
+      end
+
+      if (sample.valid[n]) begin
+        for (int c = 0; c < CH_PER_AXIS; c++) begin
+          m_data[n][c*SAMPLE_W+:SAMPLE_W] = sample.data[n][c];
+        end
+        m_bad[n] = |((~sample.settled[n] | sample.fault[n]) & ~ch_ignore(n));
+      end
+      if (angle.res_valid && (int'(angle.res_axis) == n)) begin
+        if (angle.res_pair == PAIR_PARK) begin
+          m_pair[n][0] = angle.res_sin;
+          m_pair[n][1] = angle.res_cos;
+        end else begin
+          m_pair[n][2] = angle.res_sin;
+          m_pair[n][3] = angle.res_cos;
+        end
+      end
+
+      // latency
+      if (events.compares_ready[n] && latency_running[n]) begin
+        int value;
+        value = int'(cycle - latency_start[n]);
+        e_latency_last[n] = value;
+        if (value > e_latency_max[n]) e_latency_max[n] = value;
+      end
+      if (sample.valid[n]) begin
+        latency_running[n] = 1'b1;
+        latency_start[n]   = cycle;
+      end else if (events.compares_ready[n]) begin
+        latency_running[n] = 1'b0;
+      end
+    end
+
+    // init requests and preparation counts
+    for (int n = 0; n < NUM_AXES; n++) begin
+      if (trip.released[n] || trip.override[n] || prev_law_to_pi[n] ||
+          (cfg.axis_enable[n] && !m_enable_prev[n]) || (m_parked_prev && !pm.parked)) begin
+        m_init_request[n] = 1'b1;
+      end
+      m_law_prev[n] = mode[n].law;
+      m_enable_prev[n] = cfg.axis_enable[n];
+      if (!cfg.commit_pending[n]) begin
+        m_prep_count[n] = 0;
+      end
+    end
+    m_parked_prev = pm.parked;
+
+    // what must happen next
+    expect_pick = any_ready && pm.en_dp && !job.busy && !pm.park_stop && !job.issue &&
+        (cfg.apply == '0) && (apply_history[0] == '0) && (apply_history[1] == '0);
+    for (int n = 0; n < NUM_AXES; n++) begin
+      expect_apply[n] = prev_commit_pending[n] && (prev_prep_count[n] >= prep_chunks(n)) &&
+          prev_free[n] && (apply_history[0] == '0) && !job.busy && !job.issue;
+    end
+    apply_history[1] = apply_history[0];
+    apply_history[0] = cfg.apply;
+  endtask
+
+  // checks of the status words against the model
+  task automatic check_status(input string name);
+    for (int n = 0; n < NUM_AXES; n++) begin
+      sid_word_t jobs;
+      sid_word_t overrun;
+      sid_word_t skipped;
+      sid_word_t latency;
+      sid_word_t applied;
+      jobs = cfg.sched_status[n][ST_JOBS-ST_SCHED_FIRST];
+      overrun = cfg.sched_status[n][ST_OVERRUN-ST_SCHED_FIRST];
+      skipped = cfg.sched_status[n][ST_SKIPPED-ST_SCHED_FIRST];
+      latency = cfg.sched_status[n][ST_LATENCY-ST_SCHED_FIRST];
+      applied = cfg.sched_status[n][ST_APPLY-ST_SCHED_FIRST];
+      if (int'(jobs) != e_jobs[n]) begin
+        fail($sformatf("%s axis %0d: %0d jobs, expected %0d", name, n, jobs, e_jobs[n]));
+      end
+      if (int'(overrun[15:0]) != e_refill[n] || int'(overrun[31:16]) != e_late[n]) begin
+        fail($sformatf(
+             "%s axis %0d: overruns %0d/%0d, expected %0d/%0d",
+             name,
+             n,
+             overrun[15:0],
+             overrun[31:16],
+             e_refill[n],
+             e_late[n]
+             ));
+      end
+      if (int'(skipped[15:0]) != e_skip[n] || int'(skipped[31:16]) != m_miss_run[n]) begin
+        fail($sformatf(
+             "%s axis %0d: skipped %0d run %0d, expected %0d run %0d",
+             name,
+             n,
+             skipped[15:0],
+             skipped[31:16],
+             e_skip[n],
+             m_miss_run[n]
+             ));
+      end
+      if (int'(latency[15:0]) != e_latency_last[n] || int'(latency[31:16]) != e_latency_max[n]) begin
+        fail($sformatf(
+             "%s axis %0d: latency %0d/%0d, expected %0d/%0d",
+             name,
+             n,
+             latency[15:0],
+             latency[31:16],
+             e_latency_last[n],
+             e_latency_max[n]
+             ));
+      end
+      if (int'(applied[15:0]) != e_apply_job[n] || int'(applied[31:16]) != e_apply_free[n]) begin
+        fail($sformatf(
+             "%s axis %0d: applies %0d/%0d, expected %0d/%0d",
+             name,
+             n,
+             applied[15:0],
+             applied[31:16],
+             e_apply_job[n],
+             e_apply_free[n]
+             ));
+      end
+      if (o_overrun_pulses[n] != e_overrun_pulses[n] || o_overrun_events[n] != e_overrun_pulses[n]) begin
+        fail($sformatf(
+             "%s axis %0d: %0d overrun pulses, expected %0d",
+             name,
+             n,
+             o_overrun_pulses[n],
+             e_overrun_pulses[n]
+             ));
+      end
+      if (o_skip_pulses[n] != e_skip[n]) begin
+        fail($sformatf(
+             "%s axis %0d: %0d skipped pulses, expected %0d", name, n, o_skip_pulses[n], e_skip[n]
+             ));
+      end
+      if (o_missed_pulses[n] != e_missed_pulses[n]) begin
+        fail($sformatf(
+             "%s axis %0d: %0d missed pulses, expected %0d",
+             name,
+             n,
+             o_missed_pulses[n],
+             e_missed_pulses[n]
+             ));
+      end
+    end
+  endtask
+
+  // sequencing helpers
+  task automatic wait_cycles(input int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic wait_quiet();
+    int quiet;
+    quiet = 0;
+    while (quiet < 20) begin
+      @(negedge clk);
+      if ((stim_q.size() == 0) && !job.busy && !job.issue && !pm.dp_request) quiet++;
+      else quiet = 0;
+    end
+  endtask
+
+  task automatic set_mode(input int axis, input sid_law_e law, input logic async_enable);
+    shadow_mode[axis] = '0;
+    shadow_mode[axis].law = law;
+    shadow_mode[axis].async_enable = async_enable;
+    load_request[axis] = 1'b1;
+    @(negedge clk);
+    load_request[axis] = 1'b0;
+  endtask
+
+  task automatic commit(input int axis, input sid_law_e law);
+    shadow_mode[axis].law = law;
+    commit_request[axis]  = 1'b1;
+    @(negedge clk);
+    commit_request[axis] = 1'b0;
+  endtask
+
+  task automatic do_reset();
+    rst_n = 1'b0;
+    stim_q.delete();
+    tb_axis_enable = '0;
+    tb_override = '0;
+    tb_tripped = '0;
+    tb_park_stop = 1'b0;
+    tb_parked = 1'b0;
+    tb_dp_block = 1'b0;
+    dp_len_control = 100;
+    dp_len_prep = 16;
+    commit_request = '0;
+    load_request = '0;
+    for (int n = 0; n < NUM_AXES; n++) begin
+      tb_ctrl[n] = '0;
+      tb_ref[n] = $urandom;
+      tb_omega[n] = $urandom;
+      shadow_mode[n] = '0;
+      shadow_mode[n].law = LAW_DEADBEAT;
+    end
+    load_request = '1;
+    wait_cycles(4);
+    load_request = '0;
+    rst_n = 1'b1;
+    release_cycle = cycle;
+    wait_cycles(2);
+    issued_q.delete();
+  endtask
+
+  task automatic enable_axes(input logic [NUM_AXES-1:0] axes);
+    tb_axis_enable = axes;
+    wait_cycles(2);
+  endtask
+
+  function automatic int count_issued(input int axis, input sid_job_kind_e kind);
+    int total;
+    total = 0;
+    foreach (issued_q[i]) begin
+      if (issued_q[i].axis == axis && issued_q[i].kind == kind) total++;
+    end
+    return total;
+  endfunction
+
+  // tests
+  task automatic test_single();
+    longint last;
+    longint at;
+    do_reset();
+    enable_axes(4'b0001);
+    at = cycle + 5;
+    full_event(0, at, 1500, 20, 60, 4'hF, 4'h0, last);
+    wait_quiet();
+    if (issued_q.size() != 1) begin
+      fail($sformatf("single: %0d jobs issued", issued_q.size()));
+    end else if (issued_q[0].at != last + 3) begin
+      fail($sformatf("single: issued in cycle %0d, expected %0d", issued_q[0].at, last + 3));
+    end
+    check_status("single");
+  endtask
+
+  task automatic test_coincident();
+    longint last;
+    longint at;
+    int deadlines[NUM_AXES];
+    int order[NUM_AXES];
+    deadlines = '{1300, 800, 1000, 800};
+    order = '{1, 3, 2, 0};
+    do_reset();
+    dp_len_control = 60;
+    enable_axes(4'b1111);
+    at = cycle + 5;
+    for (int n = 0; n < NUM_AXES; n++) begin
+      schedule_event(n, at, deadlines[n]);
+      schedule_samples(n, at + 40, 4'hF, 4'h0);
+    end
+    for (int n = 0; n < NUM_AXES; n++) begin
+      schedule_pair(n, at + 10, PAIR_PARK);
+      schedule_pair(n, at + 10, PAIR_OUT);
+    end
+    wait_quiet();
+    if (issued_q.size() != NUM_AXES) begin
+      fail($sformatf("coincident: %0d jobs issued", issued_q.size()));
+    end else begin
+      for (int i = 0; i < NUM_AXES; i++) begin
+        if (issued_q[i].axis != order[i]) begin
+          fail($sformatf(
+               "coincident: job %0d went to axis %0d, expected %0d", i, issued_q[i].axis, order[i]
+               ));
+        end
+      end
+    end
+    check_status("coincident");
+  endtask
+
+  task automatic test_wrap();
+    longint last;
+    longint at;
+    do_reset();
+    dp_len_control = 30;
+    enable_axes(4'b0011);
+
+    // the time counter is 0 in the first cycle after reset; run up to just before its wrap
+    wait_cycles(int'(release_cycle + TIME_WRAP - 120 - cycle));
+    at = cycle;
+    // axis 1 is triggered first but its deadline lies past the wrap
+    full_event(1, at, 250, 10, 32, 4'hF, 4'h0, last);
+    full_event(0, at + 2, 100, 10, 30, 4'hF, 4'h0, last);
+    wait_quiet();
+    if (issued_q.size() != 2 || issued_q[0].axis != 0 || issued_q[1].axis != 1) begin
+      fail("wrap: jobs not issued in deadline order across the wrap");
+    end
+    check_status("wrap");
+  endtask
+
+  task automatic test_overrun_refill();
+    longint last;
+    longint at;
+    do_reset();
+    enable_axes(4'b0001);
+    tb_dp_block = 1'b1;
+    at = cycle + 5;
+    full_event(0, at, 2000, 10, 30, 4'hF, 4'h0, last);
+    wait_cycles(60);
+    full_event(0, cycle + 2, 2000, 10, 30, 4'hF, 4'h0, last);
+    wait_cycles(60);
+    if (issued_q.size() != 0) fail("refill: job issued while the datapath was held off");
+    tb_dp_block = 1'b0;
+    wait_quiet();
+    if (issued_q.size() != 1) fail($sformatf("refill: %0d jobs issued", issued_q.size()));
+    if (e_refill[0] != 1) fail("refill: model saw no refill");
+    check_status("refill");
+  endtask
+
+  task automatic test_overrun_late();
+    longint last;
+    longint at;
+    do_reset();
+    dp_len_control = 300;
+    enable_axes(4'b0011);
+    at = cycle + 5;
+    // axis 0 runs past its deadline; axis 1 waits past its own
+    full_event(0, at, 200, 10, 30, 4'hF, 4'h0, last);
+    full_event(1, at + 1, 250, 10, 40, 4'hF, 4'h0, last);
+    wait_quiet();
+    if (issued_q.size() != 2) fail($sformatf("late: %0d jobs issued", issued_q.size()));
+    if (e_late[0] != 1 || e_late[1] != 1) begin
+      fail($sformatf("late: model counts %0d and %0d", e_late[0], e_late[1]));
+    end
+    check_status("late");
+  endtask
+
+  task automatic test_skip_missed();
+    longint last;
+    longint at;
+    do_reset();
+    tb_ctrl[0] = 32'h0000_0003;
+    enable_axes(4'b0001);
+    for (int i = 0; i < 4; i++) begin
+      full_event(0, cycle + 5, 400, 10, 30, 4'b0111, 4'h0, last);
+      wait_cycles(200);
+    end
+    if (issued_q.size() != 0) fail("skip: job issued on unsettled samples");
+    if (e_skip[0] != 4 || e_missed_pulses[0] != 1) fail("skip: model counts differ from the test");
+    check_status("skip");
+
+    // faulted channel that is ignored, then one that is not
+    tb_ctrl[0] = 32'h0000_8003;
+    full_event(0, cycle + 5, 400, 10, 30, 4'b0111, 4'b1000, last);
+    wait_quiet();
+    if (issued_q.size() != 1) fail("skip: ignored channel stopped the job");
+    full_event(0, cycle + 5, 400, 10, 30, 4'b1111, 4'b0010, last);
+    wait_quiet();
+    if (issued_q.size() != 1) fail("skip: faulted channel did not stop the job");
+    check_status("skip ignore");
+  endtask
+
+  task automatic test_apply_job();
+    longint last;
+    int preps;
+    do_reset();
+    tb_ctrl[0] = 32'h0000_0200;
+    enable_axes(4'b0001);
+    full_event(0, cycle + 5, 1500, 10, 30, 4'hF, 4'h0, last);
+    wait_quiet();
+    commit(0, LAW_PI);
+    wait_quiet();
+    preps = count_issued(0, JOB_PREPARE);
+    if (preps != 2) fail($sformatf("apply: %0d preparation chunks, expected 2", preps));
+    if (cfg.commit_pending[0] !== 1'b1) fail("apply: commit applied before the job");
+    full_event(0, cycle + 5, 1500, 10, 30, 4'hF, 4'h0, last);
+    wait_quiet();
+    if (cfg.commit_pending[0] !== 1'b0) fail("apply: commit still pending");
+    if (issued_q.size() != 4) begin
+      fail($sformatf("apply: %0d jobs issued", issued_q.size()));
+    end else begin
+      if (issued_q[3].at != apply_cycle[0] + 3) begin
+        fail($sformatf("apply: job in cycle %0d, apply in %0d", issued_q[3].at, apply_cycle[0]));
+      end
+      if (issued_q[3].law != LAW_PI || !issued_q[3].init) begin
+        fail("apply: first job under the new set lacks PI law or init");
+      end
+    end
+    full_event(0, cycle + 5, 1500, 10, 30, 4'hF, 4'h0, last);
+    wait_quiet();
+    if (issued_q.size() != 5 || issued_q[4].init) fail("apply: second PI job carries init");
+    check_status("apply");
+  endtask
+
+  task automatic test_apply_free();
+    longint start;
+    do_reset();
+    enable_axes(4'b0010);
+    start = cycle;
+    commit(0, LAW_PI);
+    wait_cycles(10);
+    if (cfg.commit_pending[0] !== 1'b0 || e_apply_free[0] != 1) fail("apply free: disabled axis");
+    tb_tripped[1] = 1'b1;
+    commit(1, LAW_PI);
+    wait_cycles(10);
+    if (cfg.commit_pending[1] !== 1'b0 || e_apply_free[1] != 1) fail("apply free: tripped axis");
+    tb_tripped[1] = 1'b0;
+    check_status("apply free");
+  endtask
+
+  task automatic test_init_hold();
+    longint last;
+    do_reset();
+    set_mode(2, LAW_PI, 1'b0);
+    enable_axes(4'b0100);
+    tb_override[2] = 1'b1;
+    for (int i = 0; i < 2; i++) begin
+      full_event(2, cycle + 5, 1500, 10, 30, 4'hF, 4'h0, last);
+      wait_quiet();
+    end
+    tb_override[2] = 1'b0;
+    schedule_pulse(STIM_RELEASE, 2, cycle + 1);
+    wait_cycles(3);
+    for (int i = 0; i < 2; i++) begin
+      full_event(2, cycle + 5, 1500, 10, 30, 4'hF, 4'h0, last);
+      wait_quiet();
+    end
+    if (issued_q.size() != 4) begin
+      fail($sformatf("init: %0d jobs", issued_q.size()));
+    end else begin
+      if (!issued_q[0].hold || issued_q[0].init || !issued_q[1].hold) fail("init: hold jobs");
+      if (issued_q[2].hold || !issued_q[2].init) fail("init: first job after release");
+      if (issued_q[3].init) fail("init: second job after release");
+    end
+    check_status("init");
+  endtask
+
+  task automatic test_reset_mid_job();
+    longint last;
+    do_reset();
+    enable_axes(4'b0001);
+    full_event(0, cycle + 5, 1500, 10, 30, 4'hF, 4'h0, last);
+    wait_cycles(60);
+    if (!job.busy) fail("reset: job not running");
+    rst_n = 1'b0;
+    stim_q.delete();
+    wait_cycles(3);
+    rst_n = 1'b1;
+    issued_q.delete();
+    wait_cycles(1);
+    if (job.issue || pm.dp_request || (cfg.apply != '0)) fail("reset: outputs not idle");
+    if (cfg.sched_status[0][ST_JOBS-ST_SCHED_FIRST] != 0) fail("reset: counters kept");
+    full_event(0, cycle + 5, 1500, 10, 30, 4'hF, 4'h0, last);
+    wait_quiet();
+    if (issued_q.size() != 1) fail("reset: job after reset");
+    check_status("reset");
+  endtask
+
+  task automatic test_park();
+    longint last;
+    do_reset();
+    enable_axes(4'b0001);
+    full_event(0, cycle + 5, 1500, 10, 30, 4'hF, 4'h0, last);
+    wait_quiet();
+    tb_park_stop = 1'b1;
+    full_event(0, cycle + 5, 3000, 10, 30, 4'hF, 4'h0, last);
+    wait_cycles(80);
+    if (issued_q.size() != 1 || pm.dp_request) fail("park: job or request during park stop");
+    tb_parked = 1'b1;
+    wait_cycles(5);
+    tb_parked = 1'b0;
+    tb_park_stop = 1'b0;
+    wait_cycles(5);
+    full_event(0, cycle + 5, 1500, 10, 30, 4'hF, 4'h0, last);
+    wait_quiet();
+    if (issued_q.size() != 2 || !issued_q[1].init) fail("park: first job after park");
+    check_status("park");
+  endtask
+
+  task automatic test_async();
+    longint last;
+    do_reset();
+    set_mode(3, LAW_DEADBEAT, 1'b1);
+    enable_axes(4'b1000);
+    schedule_samples(3, cycle + 3, 4'hF, 4'h0);
+    wait_cycles(10);
+    for (int i = 0; i < 3; i++) begin
+      schedule_event(3, cycle + 2, 900);
+      schedule_pair(3, cycle + 20, PAIR_PARK);
+      schedule_pair(3, cycle + 21, PAIR_OUT);
+      schedule_samples(3, cycle + 15, 4'hF, 4'h0);
+      wait_quiet();
+    end
+    if (issued_q.size() != 3) fail($sformatf("async: %0d jobs", issued_q.size()));
+    check_status("async");
+  endtask
+
+  task automatic test_random(input int events_per_axis);
+    do_reset();
+    tb_ctrl[0] = 32'h0000_0005;
+    tb_ctrl[1] = 32'h0000_0104;
+    tb_ctrl[2] = 32'h0000_0008;
+    tb_ctrl[3] = 32'h0000_0006;
+    set_mode(1, LAW_PI, 1'b1);
+    enable_axes(4'b1111);
+    for (int step = 0; step < events_per_axis * NUM_AXES; step++) begin
+      int axis;
+      longint at;
+      longint last;
+      int gap;
+      logic [3:0] settled;
+      axis = $urandom_range(NUM_AXES - 1);
+      at = cycle + longint'($urandom_range(6, 1));
+      settled = ($urandom_range(9) == 0) ? 4'b1011 : 4'b1111;
+      dp_len_control = $urandom_range(140, 20);
+      if ($urandom_range(30) == 0) commit(axis, sid_law_e'($urandom_range(1)));
+      full_event(axis, at, $urandom_range(600, 100), $urandom_range(25, 3), $urandom_range(60, 2),
+                 settled, 4'h0, last);
+      gap = $urandom_range(160, 1);
+      wait_cycles(gap);
+    end
+    wait_quiet();
+    check_status("random");
+    begin
+      int jobs;
+      int refills;
+      int lates;
+      int skips;
+      int missed;
+      int applies;
+      int preps;
+      jobs = 0;
+      refills = 0;
+      lates = 0;
+      skips = 0;
+      missed = 0;
+      applies = 0;
+      preps = 0;
+      for (int n = 0; n < NUM_AXES; n++) begin
+        jobs += e_jobs[n];
+        refills += e_refill[n];
+        lates += e_late[n];
+        skips += e_skip[n];
+        missed += e_missed_pulses[n];
+        applies += e_apply_job[n] + e_apply_free[n];
+        preps += e_preps[n];
+      end
+      $display(
+          "random: %0d jobs, %0d refills, %0d late, %0d skipped, %0d missed, %0d applies, %0d preparations",
+          jobs, refills, lates, skips, missed, applies, preps);
+      if (refills == 0 || lates == 0 || skips == 0 || missed == 0 || applies == 0 || preps == 0) begin
+        fail("random: a case was not reached");
+      end
+    end
+  endtask
+
+  initial begin
+    int seed;
+    errors = 0;
+    cycle  = 0;
+    rst_n  = 1'b0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    test_single();
+    test_coincident();
+    test_overrun_refill();
+    test_overrun_late();
+    test_skip_missed();
+    test_apply_job();
+    test_apply_free();
+    test_init_hold();
+    test_reset_mid_job();
+    test_park();
+    test_async();
+    test_random(400);
+    test_wrap();
+
+    if (errors == 0) begin
+      $display("TEST PASSED tb_sched");
+    end else begin
+      $display("TEST FAILED tb_sched (%0d errors)", errors);
+      $error("tb_sched failed");
+    end
+    $finish;
+  end
+
+  initial begin
+    wait (cycle >= WATCHDOG_CYCLES);
+    $display("TEST FAILED tb_sched (watchdog at cycle %0d)", cycle);
+    $error("watchdog");
+    $finish;
+  end
+
+endmodule

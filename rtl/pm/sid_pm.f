@@ -1,0 +1,1 @@
+rtl/pm/sid_pm.sv

@@ -1,0 +1,42 @@
+module sid_pm_checker
+  import sid_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic presetn_i,
+    input logic en_dp,
+    input logic en_cordic,
+    input logic [NUM_AXES-1:0] en_axis,
+    input logic en_cap,
+    input logic dp_request,
+    input logic dp_busy,
+    input logic parked,
+    input logic park_stop,
+    input logic parked_state,
+    input logic evt_parked
+);
+
+  logic reset_active;
+
+  assign reset_active = !rst_ni || !presetn_i;
+
+  assert property (@(posedge clk_i) reset_active |-> en_dp && en_cordic && (&en_axis) && en_cap)
+  else $error("clock enable low during reset");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dp_request || dp_busy |=> en_dp)
+  else $error("datapath enable low after a request");
+
+  assert property (@(posedge clk_i) disable iff (reset_active) parked_state && $past(
+      parked_state
+  ) && !$past(
+      reset_active
+  ) |-> (en_axis == '0) && !en_dp)
+  else $error("axis or datapath domain enabled while parked");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) parked |-> park_stop)
+  else $error("parked without park stop");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) evt_parked |-> parked && !$past(parked))
+  else $error("parked event outside park entry");
+
+endmodule

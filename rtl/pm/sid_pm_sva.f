@@ -1,0 +1,2 @@
+rtl/pm/sid_pm_checker.sv
+rtl/pm/sid_pm_bind.sv

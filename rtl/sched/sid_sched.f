@@ -1,0 +1,1 @@
+rtl/sched/sid_sched.sv

@@ -1,0 +1,625 @@
+module sid_sched
+  import sid_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    sid_cfg_if.sched cfg,
+    sid_pm_if.sched pm,
+    sid_event_if.sched events,
+    sid_sample_if.sched sample,
+    sid_angle_if.sched angle,
+    sid_job_if.sched job,
+    sid_vref_if.sched vref,
+    sid_trip_if.unit trip,
+    sid_fault_if.sched fault
+);
+
+  localparam int COUNT_W = 16;
+  localparam int CHUNK_W = 4;
+  localparam int LIMIT_W = 8;
+  localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
+
+  localparam int ST_JOBS = 0;
+  localparam int ST_OVERRUN = 1;
+  localparam int ST_SKIPPED = 2;
+  localparam int ST_LATENCY = 3;
+  localparam int ST_APPLY = 4;
+  localparam int ST_STATE = 5;
+
+  typedef struct packed {
+    logic [14:0] reserved;
+    logic stats_clear;
+    logic [CH_PER_AXIS-1:0] ch_ignore;
+    logic [CHUNK_W-1:0] prep_chunks;
+    logic [LIMIT_W-1:0] missed_limit;
+  } sched_ctrl_t;
+
+  function automatic logic [COUNT_W-1:0] saturating_inc(input logic [COUNT_W-1:0] value);
+    return (value == COUNT_MAX) ? value : value + 1'b1;
+  endfunction
+
+  // configuration views
+  sched_ctrl_t   ctrl[NUM_AXES];
+  sid_prm_mode_t mode[NUM_AXES];
+
+  always_comb begin
+    for (int n = 0; n < NUM_AXES; n++) begin
+      ctrl[n] = sched_ctrl_t'(cfg.cfg[n][CFG_SCHED_FIRST]);
+      mode[n] = sid_prm_mode_t'(cfg.prm[n][PRM_MODE]);
+    end
+  end
+
+  // free-running time base
+  sid_time_t time_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      time_q <= '0;
+    end else begin
+      time_q <= time_q + 1'b1;
+    end
+  end
+
+  // slot state
+  logic [NUM_AXES-1:0] slot_trig;
+  logic [NUM_AXES-1:0] slot_samples;
+  logic [NUM_AXES-1:0] slot_park;
+  logic [NUM_AXES-1:0] slot_out;
+  logic [NUM_AXES-1:0] slot_late;
+  sid_time_t slot_deadline[NUM_AXES];
+
+  sid_sample_t sample_data[NUM_AXES][CH_PER_AXIS];
+  logic [NUM_AXES-1:0] sample_bad;
+  sid_trig_t park_sin[NUM_AXES];
+  sid_trig_t park_cos[NUM_AXES];
+  sid_trig_t out_sin[NUM_AXES];
+  sid_trig_t out_cos[NUM_AXES];
+
+  // running control job
+  logic run_valid;
+  logic [AXIS_W-1:0] run_axis;
+  sid_time_t run_deadline;
+  logic run_late;
+
+  // issue and apply state
+  logic issue_q;
+  logic [NUM_AXES-1:0] apply_q;
+  logic [NUM_AXES-1:0] apply_hold_q;
+  logic reserve_valid;
+  logic [AXIS_W-1:0] reserve_axis;
+  logic [CHUNK_W-1:0] prep_count[NUM_AXES];
+
+  // integrator flag state
+  logic [NUM_AXES-1:0] init_request;
+  logic [NUM_AXES-1:0] axis_enable_q;
+  logic parked_q;
+  sid_law_e law_prev[NUM_AXES];
+
+  // statistics
+  logic [WIDE_W-1:0] job_count[NUM_AXES];
+  logic [COUNT_W-1:0] refill_count[NUM_AXES];
+  logic [COUNT_W-1:0] late_count[NUM_AXES];
+  logic [COUNT_W-1:0] skip_count[NUM_AXES];
+  logic [COUNT_W-1:0] miss_run[NUM_AXES];
+  logic [COUNT_W-1:0] apply_job_count[NUM_AXES];
+  logic [COUNT_W-1:0] apply_free_count[NUM_AXES];
+  logic [NUM_AXES-1:0] latency_run;
+  logic [COUNT_W-1:0] latency_count[NUM_AXES];
+  logic [COUNT_W-1:0] latency_last[NUM_AXES];
+  logic [COUNT_W-1:0] latency_max[NUM_AXES];
+
+  // slot events
+  logic [NUM_AXES-1:0] trigger;
+  logic [NUM_AXES-1:0] slot_clear;
+  logic [NUM_AXES-1:0] complete;
+  logic [NUM_AXES-1:0] skip;
+  logic [NUM_AXES-1:0] ready;
+  logic [NUM_AXES-1:0] result_here;
+  logic [NUM_AXES-1:0] pair_park;
+  logic [NUM_AXES-1:0] pair_out;
+
+  always_comb begin
+    for (int n = 0; n < NUM_AXES; n++) begin
+      trigger[n] = events.job_event[n] && cfg.axis_enable[n] && !pm.parked;
+      slot_clear[n] = !cfg.axis_enable[n] || pm.parked;
+      complete[n] = slot_trig[n] && slot_samples[n] && slot_park[n] && slot_out[n];
+      skip[n] = complete[n] && sample_bad[n];
+      ready[n] = complete[n] && !sample_bad[n];
+      result_here[n] = angle.res_valid && (angle.res_axis == AXIS_W'(unsigned'(n)));
+      pair_park[n] = result_here[n] && (angle.res_pair == PAIR_PARK);
+      pair_out[n] = result_here[n] && (angle.res_pair == PAIR_OUT);
+    end
+  end
+
+  // Deadline order is registered. A deadline is written at its trigger, at least two cycles before
+  // the slot can be ready, so the order is always current when it is used.
+  logic [NUM_AXES-1:0] earlier_q[NUM_AXES];
+
+  logic [NUM_AXES-1:0] earlier  [NUM_AXES];
+
+  always_comb begin
+    for (int i = 0; i < NUM_AXES; i++) begin
+      for (int j = 0; j < NUM_AXES; j++) begin
+        sid_time_t difference;
+        difference = slot_deadline[i] - slot_deadline[j];
+        if (i == j) begin
+          earlier[i][j] = 1'b1;
+        end else if (difference == '0) begin
+          earlier[i][j] = (i < j);
+        end else begin
+          earlier[i][j] = difference[TIME_W-1];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int n = 0; n < NUM_AXES; n++) begin
+        earlier_q[n] <= '1;
+      end
+    end else begin
+      earlier_q <= earlier;
+    end
+  end
+
+  // commits
+  logic [NUM_AXES-1:0] commit_live;
+  logic [NUM_AXES-1:0] prep_done;
+  logic [NUM_AXES-1:0] prep_want;
+  logic [NUM_AXES-1:0] apply_free_cond;
+
+  always_comb begin
+    for (int n = 0; n < NUM_AXES; n++) begin
+      commit_live[n] = cfg.commit_pending[n] && !apply_q[n] && !apply_hold_q[n];
+      prep_done[n] = prep_count[n] >= ctrl[n].prep_chunks;
+      prep_want[n] = commit_live[n] && !prep_done[n];
+      apply_free_cond[n] = !cfg.axis_enable[n] || trip.tripped[n] || pm.parked || (miss_run[n] != '0);
+    end
+  end
+
+  // pick
+  logic can_pick;
+  logic [NUM_AXES-1:0] candidate;
+  logic [NUM_AXES-1:0] winner;
+  logic [AXIS_W-1:0] winner_axis;
+  logic [AXIS_W-1:0] prep_axis;
+  logic pick_control;
+  logic pick_apply;
+  logic pick_prep;
+  logic issue_now;
+  logic [AXIS_W-1:0] issue_axis;
+  logic [NUM_AXES-1:0] issue_control;
+  logic [NUM_AXES-1:0] apply_now;
+  logic reserve_drop;
+
+  always_comb begin
+    can_pick = pm.en_dp && !job.busy && !pm.park_stop && !issue_q && !(|apply_q) && !(|apply_hold_q);
+
+    for (int n = 0; n < NUM_AXES; n++) begin
+      candidate[n] = ready[n] && (!reserve_valid || (reserve_axis == AXIS_W'(unsigned'(n))));
+    end
+
+    for (int i = 0; i < NUM_AXES; i++) begin
+      winner[i] = candidate[i];
+      for (int j = 0; j < NUM_AXES; j++) begin
+        if (candidate[j] && !earlier_q[i][j]) begin
+          winner[i] = 1'b0;
+        end
+      end
+    end
+
+    winner_axis = '0;
+    for (int n = NUM_AXES - 1; n >= 0; n--) begin
+      if (winner[n]) begin
+        winner_axis = AXIS_W'(unsigned'(n));
+      end
+    end
+
+    prep_axis = '0;
+    for (int n = NUM_AXES - 1; n >= 0; n--) begin
+      if (prep_want[n]) begin
+        prep_axis = AXIS_W'(unsigned'(n));
+      end
+    end
+
+    pick_control = can_pick && (|winner) && !(commit_live[winner_axis] && prep_done[winner_axis]);
+    pick_apply = can_pick && (|winner) && commit_live[winner_axis] && prep_done[winner_axis] &&
+        !apply_free_cond[winner_axis];
+    pick_prep = can_pick && !(|ready) && !reserve_valid && (|prep_want);
+    issue_now = pick_control || pick_prep;
+    issue_axis = pick_control ? winner_axis : prep_axis;
+
+    for (int n = 0; n < NUM_AXES; n++) begin
+      issue_control[n] = pick_control && (winner_axis == AXIS_W'(unsigned'(n)));
+      apply_now[n] = commit_live[n] && prep_done[n] && !job.busy && !issue_q &&
+          (apply_free_cond[n] || (pick_apply && (winner_axis == AXIS_W'(unsigned'(n)))));
+    end
+
+    reserve_drop = reserve_valid && !ready[reserve_axis] && !(|apply_q) && !(|apply_hold_q);
+  end
+
+  // late detection
+  logic [NUM_AXES-1:0] slot_passed;
+  logic run_passed;
+  logic [NUM_AXES-1:0] late_slot;
+  logic [NUM_AXES-1:0] late_run;
+  logic [NUM_AXES-1:0] refill;
+  logic [NUM_AXES-1:0] overrun_now;
+
+  always_comb begin
+    sid_time_t run_difference;
+    run_difference = time_q - run_deadline;
+    run_passed = !run_difference[TIME_W-1];
+    for (int n = 0; n < NUM_AXES; n++) begin
+      sid_time_t slot_difference;
+      slot_difference = time_q - slot_deadline[n];
+      slot_passed[n] = !slot_difference[TIME_W-1];
+      late_slot[n] = slot_trig[n] && !slot_late[n] && slot_passed[n] && !trigger[n] && !slot_clear[n];
+      late_run[n] = run_valid && !run_late && run_passed && (run_axis == AXIS_W'(unsigned'(n)));
+      refill[n] = trigger[n] && slot_trig[n] && !issue_control[n] && !skip[n];
+      overrun_now[n] = late_slot[n] || late_run[n] || refill[n];
+    end
+  end
+
+  // slots
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      slot_trig <= '0;
+      slot_samples <= '0;
+      slot_park <= '0;
+      slot_out <= '0;
+      slot_late <= '0;
+      for (int n = 0; n < NUM_AXES; n++) begin
+        slot_deadline[n] <= '0;
+      end
+    end else begin
+      for (int n = 0; n < NUM_AXES; n++) begin
+        if (slot_clear[n]) begin
+          slot_trig[n] <= 1'b0;
+          slot_samples[n] <= 1'b0;
+          slot_park[n] <= 1'b0;
+          slot_out[n] <= 1'b0;
+          slot_late[n] <= 1'b0;
+        end else if (trigger[n]) begin
+          slot_trig[n] <= 1'b1;
+          slot_samples[n] <= mode[n].async_enable;
+          slot_park[n] <= 1'b0;
+          slot_out[n] <= 1'b0;
+          slot_late[n] <= 1'b0;
+          slot_deadline[n] <= time_q + events.deadline[n];
+        end else if (issue_control[n] || skip[n]) begin
+          slot_trig[n] <= 1'b0;
+          slot_samples[n] <= 1'b0;
+          slot_park[n] <= 1'b0;
+          slot_out[n] <= 1'b0;
+          slot_late[n] <= 1'b0;
+        end else if (slot_trig[n]) begin
+          if (sample.valid[n]) begin
+            slot_samples[n] <= 1'b1;
+          end
+          if (pair_park[n]) begin
+            slot_park[n] <= 1'b1;
+          end
+          if (pair_out[n]) begin
+            slot_out[n] <= 1'b1;
+          end
+          if (late_slot[n]) begin
+            slot_late[n] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // slot inputs
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      sample_bad <= '1;
+    end else begin
+      for (int n = 0; n < NUM_AXES; n++) begin
+        if (sample.valid[n]) begin
+          sample_bad[n] <= |((~sample.settled[n] | sample.fault[n]) & cfg.ch_enable[n]
+                                 & ~ctrl[n].ch_ignore);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int n = 0; n < NUM_AXES; n++) begin
+      if (sample.valid[n]) begin
+        for (int c = 0; c < CH_PER_AXIS; c++) begin
+          sample_data[n][c] <= sample.data[n][c];
+        end
+      end
+      if (pair_park[n]) begin
+        park_sin[n] <= angle.res_sin;
+        park_cos[n] <= angle.res_cos;
+      end
+      if (pair_out[n]) begin
+        out_sin[n] <= angle.res_sin;
+        out_cos[n] <= angle.res_cos;
+      end
+    end
+  end
+
+  // running job
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      run_valid <= 1'b0;
+      run_axis <= '0;
+      run_deadline <= '0;
+      run_late <= 1'b0;
+    end else if (pick_control) begin
+      run_valid <= 1'b1;
+      run_axis <= winner_axis;
+      run_deadline <= slot_deadline[winner_axis];
+      run_late <= slot_late[winner_axis] || late_slot[winner_axis];
+    end else if (job.done) begin
+      run_valid <= 1'b0;
+      run_late  <= 1'b0;
+    end else if (|late_run) begin
+      run_late <= 1'b1;
+    end
+  end
+
+  // integrator flags
+  logic [NUM_AXES-1:0] law_to_pi;
+  logic [NUM_AXES-1:0] init_set;
+
+  always_comb begin
+    for (int n = 0; n < NUM_AXES; n++) begin
+      law_to_pi[n] = (mode[n].law == LAW_PI) && (law_prev[n] != LAW_PI);
+      init_set[n] = trip.released[n] || trip.override[n] || law_to_pi[n] ||
+          (cfg.axis_enable[n] && !axis_enable_q[n]) || (parked_q && !pm.parked);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      init_request <= '1;
+      axis_enable_q <= '0;
+      parked_q <= 1'b0;
+      for (int n = 0; n < NUM_AXES; n++) begin
+        law_prev[n] <= LAW_PI;
+      end
+    end else begin
+      axis_enable_q <= cfg.axis_enable;
+      parked_q <= pm.parked;
+      for (int n = 0; n < NUM_AXES; n++) begin
+        law_prev[n] <= mode[n].law;
+        // a request raised in the issue cycle is served by that job
+        if (issue_control[n] && !trip.override[n]) begin
+          init_request[n] <= 1'b0;
+        end else if (init_set[n]) begin
+          init_request[n] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // job outputs
+  logic issue_hold;
+  logic issue_init;
+
+  always_comb begin
+    issue_hold = pick_control && trip.override[issue_axis];
+    issue_init = pick_control && !issue_hold && (init_request[issue_axis] || law_to_pi[issue_axis]);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      issue_q  <= 1'b0;
+      job.kind <= JOB_CONTROL;
+      job.axis <= '0;
+      job.law  <= LAW_PI;
+      job.init <= 1'b0;
+      job.hold <= 1'b0;
+    end else begin
+      issue_q <= issue_now;
+      if (issue_now) begin
+        job.kind <= pick_control ? JOB_CONTROL : JOB_PREPARE;
+        job.axis <= issue_axis;
+        job.law  <= mode[issue_axis].law;
+        job.init <= issue_init;
+        job.hold <= issue_hold;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue_now) begin
+      for (int c = 0; c < CH_PER_AXIS; c++) begin
+        job.sample[c] <= sample_data[issue_axis][c];
+      end
+      job.sin_park <= park_sin[issue_axis];
+      job.cos_park <= park_cos[issue_axis];
+      job.sin_out <= out_sin[issue_axis];
+      job.cos_out <= out_cos[issue_axis];
+      job.omega <= angle.omega[issue_axis];
+      job.id_ref <= sid_q15_t'(cfg.ref_dq[issue_axis][Q15_W-1:0]);
+      job.iq_ref <= sid_q15_t'(cfg.ref_dq[issue_axis][2*Q15_W-1:Q15_W]);
+    end
+  end
+
+  assign job.issue = issue_q;
+
+  // datapath request
+  assign pm.dp_request = issue_q || (!pm.park_stop && ((|ready) || (|prep_want) || reserve_valid));
+
+  // apply and preparation
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      apply_q <= '0;
+      apply_hold_q <= '0;
+      reserve_valid <= 1'b0;
+      reserve_axis <= '0;
+      for (int n = 0; n < NUM_AXES; n++) begin
+        prep_count[n] <= '0;
+      end
+    end else begin
+      apply_q <= apply_now;
+      apply_hold_q <= apply_q;
+
+      // The active set changes two cycles after apply, so the applied axis keeps the datapath
+      // reserved until it can issue with the new law.
+      if (pick_apply) begin
+        reserve_valid <= 1'b1;
+        reserve_axis  <= winner_axis;
+      end else if (pick_control || reserve_drop) begin
+        reserve_valid <= 1'b0;
+      end
+
+      for (int n = 0; n < NUM_AXES; n++) begin
+        if (apply_q[n] || !cfg.commit_pending[n]) begin
+          prep_count[n] <= '0;
+        end else if (pick_prep && (prep_axis == AXIS_W'(unsigned'(n)))) begin
+          prep_count[n] <= prep_count[n] + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign cfg.apply = apply_q;
+
+  // events and faults
+  logic [NUM_AXES-1:0] overrun_q;
+  logic [NUM_AXES-1:0] skipped_q;
+  logic [NUM_AXES-1:0] missed_q;
+  logic [NUM_AXES-1:0] missed_now;
+  logic [ COUNT_W-1:0] miss_run_next[NUM_AXES];
+
+  always_comb begin
+    for (int n = 0; n < NUM_AXES; n++) begin
+      miss_run_next[n] = saturating_inc(miss_run[n]);
+      missed_now[n] = (skip[n] || refill[n]) && (ctrl[n].missed_limit != '0) &&
+          (miss_run_next[n] == COUNT_W'(ctrl[n].missed_limit)) && (miss_run[n] != COUNT_MAX);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      overrun_q <= '0;
+      skipped_q <= '0;
+      missed_q  <= '0;
+      for (int n = 0; n < NUM_AXES; n++) begin
+        miss_run[n] <= '0;
+      end
+    end else begin
+      overrun_q <= overrun_now;
+      skipped_q <= skip;
+      missed_q  <= missed_now;
+      for (int n = 0; n < NUM_AXES; n++) begin
+        if (slot_clear[n] || issue_control[n]) begin
+          miss_run[n] <= '0;
+        end else if (skip[n] || refill[n]) begin
+          miss_run[n] <= miss_run_next[n];
+        end
+      end
+    end
+  end
+
+  assign fault.overrun = overrun_q;
+  assign fault.missed = missed_q;
+  assign cfg.evt_overrun = overrun_q;
+  assign cfg.evt_skipped = skipped_q;
+
+  // counters
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int n = 0; n < NUM_AXES; n++) begin
+        job_count[n] <= '0;
+        refill_count[n] <= '0;
+        late_count[n] <= '0;
+        skip_count[n] <= '0;
+        apply_job_count[n] <= '0;
+        apply_free_count[n] <= '0;
+      end
+    end else begin
+      for (int n = 0; n < NUM_AXES; n++) begin
+        if (ctrl[n].stats_clear) begin
+          job_count[n] <= '0;
+          refill_count[n] <= '0;
+          late_count[n] <= '0;
+          skip_count[n] <= '0;
+          apply_job_count[n] <= '0;
+          apply_free_count[n] <= '0;
+        end else begin
+          if (issue_control[n]) begin
+            job_count[n] <= job_count[n] + 1'b1;
+          end
+          if (refill[n]) begin
+            refill_count[n] <= saturating_inc(refill_count[n]);
+          end
+          if (late_slot[n] || late_run[n]) begin
+            late_count[n] <= saturating_inc(late_count[n]);
+          end
+          if (skip[n]) begin
+            skip_count[n] <= saturating_inc(skip_count[n]);
+          end
+          if (apply_now[n] && apply_free_cond[n]) begin
+            apply_free_count[n] <= saturating_inc(apply_free_count[n]);
+          end else if (apply_now[n]) begin
+            apply_job_count[n] <= saturating_inc(apply_job_count[n]);
+          end
+        end
+      end
+    end
+  end
+
+  // latency, sample valid to compares ready
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      latency_run <= '0;
+      for (int n = 0; n < NUM_AXES; n++) begin
+        latency_count[n] <= '0;
+        latency_last[n]  <= '0;
+        latency_max[n]   <= '0;
+      end
+    end else begin
+      for (int n = 0; n < NUM_AXES; n++) begin
+        if (sample.valid[n]) begin
+          latency_run[n]   <= 1'b1;
+          latency_count[n] <= COUNT_W'(1);
+        end else if (events.compares_ready[n]) begin
+          latency_run[n] <= 1'b0;
+        end else if (latency_run[n]) begin
+          latency_count[n] <= saturating_inc(latency_count[n]);
+        end
+
+        if (ctrl[n].stats_clear) begin
+          latency_last[n] <= '0;
+          latency_max[n]  <= '0;
+        end else if (events.compares_ready[n] && latency_run[n]) begin
+          latency_last[n] <= latency_count[n];
+          if (latency_count[n] > latency_max[n]) begin
+            latency_max[n] <= latency_count[n];
+          end
+        end
+      end
+    end
+  end
+
+  // status words
+  always_comb begin
+    for (int n = 0; n < NUM_AXES; n++) begin
+      for (int w = 0; w < ST_SCHED_WORDS; w++) begin
+        cfg.sched_status[n][w] = '0;
+      end
+      cfg.sched_status[n][ST_JOBS] = job_count[n];
+      cfg.sched_status[n][ST_OVERRUN] = {late_count[n], refill_count[n]};
+      cfg.sched_status[n][ST_SKIPPED] = {miss_run[n], skip_count[n]};
+      cfg.sched_status[n][ST_LATENCY] = {latency_max[n], latency_last[n]};
+      cfg.sched_status[n][ST_APPLY] = {apply_free_count[n], apply_job_count[n]};
+      cfg.sched_status[n][ST_STATE][0] = slot_trig[n];
+      cfg.sched_status[n][ST_STATE][1] = slot_samples[n];
+      cfg.sched_status[n][ST_STATE][2] = slot_park[n];
+      cfg.sched_status[n][ST_STATE][3] = slot_out[n];
+      cfg.sched_status[n][ST_STATE][4] = run_valid && (run_axis == AXIS_W'(unsigned'(n)));
+      cfg.sched_status[n][ST_STATE][5] = init_request[n];
+      cfg.sched_status[n][ST_STATE][11:8] = prep_count[n];
+    end
+  end
+
+endmodule

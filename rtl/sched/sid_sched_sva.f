@@ -1,0 +1,2 @@
+rtl/sched/sid_sched_checker.sv
+rtl/sched/sid_sched_bind.sv
