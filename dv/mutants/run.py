@@ -1,0 +1,86 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the tree and run its test."""
+
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = pathlib.Path(__file__).resolve().parent / "mutants.tsv"
+WAIVED = pathlib.Path(__file__).resolve().parent / "waived.txt"
+
+
+def run_one(row, build, timeout):
+    ident, unit, kind, name, number, old, new, test = row
+    copy = build / ident
+    if copy.exists():
+        shutil.rmtree(copy)
+    copy.mkdir(parents=True)
+    for part in ("rtl", "dv", "sw", "tools", "Makefile"):
+        source = ROOT / part
+        if source.is_dir():
+            shutil.copytree(source, copy / part)
+        else:
+            shutil.copy(source, copy / part)
+    target = copy / name
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(number) - 1
+    if index >= len(lines) or lines[index].strip() != old:
+        return ident, "line gone", ""
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + new + "\n"
+    target.write_text("".join(lines))
+    command = [sys.executable, "dv/run_tests.py", "--only", test, "--no-verilator",
+               "--build", "build/mut", "--jobs", "1", "--timeout", str(timeout)]
+    result = subprocess.run(command, cwd=copy, capture_output=True, text=True)
+    logs = list((copy / "build/mut").glob("sim_*.log"))
+    text = "".join(log.read_text() for log in logs)
+    if "TEST FAILED" in text or ("TEST PASSED" not in text and "Error" in text
+                                 and "elaborat" not in text.lower()):
+        return ident, "killed", ""
+    if result.returncode == 0 and "TEST PASSED" in text:
+        return ident, "survived", ""
+    return ident, "no result", text[-400:]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--units", default="")
+    options = parser.parse_args()
+
+    rows = [line.split("\t") for line in TABLE.read_text().splitlines()[1:] if line.strip()]
+    if options.units:
+        units = options.units.split(",")
+        rows = [row for row in rows if row[1] in units]
+    waived = set()
+    if WAIVED.exists():
+        waived = {line.split()[0] for line in WAIVED.read_text().splitlines()
+                  if line.strip() and not line.startswith("#")}
+    build = ROOT / options.build
+    build.mkdir(parents=True, exist_ok=True)
+    killed = failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+        for ident, state, detail in pool.map(lambda row: run_one(row, build, options.timeout),
+                                             rows):
+            note = ""
+            if state == "killed":
+                killed += 1
+            elif ident in waived and state == "survived":
+                killed += 1
+                note = " (waived, see waived.txt)"
+            else:
+                failed += 1
+            print(f"{ident} {state}{note} {detail}")
+    print(f"{killed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
