@@ -31,3 +31,7 @@ elab:
 
 clean:
 	rm -rf $(BUILD)
+
+.PHONY: mutants
+mutants:
+	python3 dv/mutants/run.py --jobs $(JOBS) $(if $(UNITS),--units $(UNITS))

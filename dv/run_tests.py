@@ -124,7 +124,8 @@ def main():
     build.mkdir(parents=True, exist_ok=True)
     tests = read_list(ROOT / options.list)
     if options.only:
-        tests = [test for test in tests if options.only in test["name"]]
+        names = options.only.split(",")
+        tests = [test for test in tests if test["name"] in names]
     known = read_known(ROOT / options.known)
     if not tests:
         sys.exit("no test selected")
