@@ -1,0 +1,6 @@
+rtl/angle/sid_angle_filter.sv
+rtl/angle/sid_angle_divider.sv
+rtl/angle/sid_angle_axis.sv
+rtl/angle/sid_angle_request.sv
+rtl/angle/sid_angle.sv
+rtl/angle/sid_cordic.sv

@@ -1,0 +1,55 @@
+bind sid_angle sid_angle_checker u_sid_angle_checker (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .req_valid(angle.req_valid),
+    .req_ready(angle.req_ready),
+    .req_axis(angle.req_axis),
+    .req_pair(angle.req_pair),
+    .req_angle(angle.req_angle),
+    .div_start(div_start),
+    .div_busy(div_busy),
+    .div_done(div_done),
+    .sample_event(events.sample_event),
+    .job_event(events.job_event),
+    .encoder_fault(encoder_fault)
+);
+
+bind sid_angle_axis sid_angle_axis_checker #(
+    .CPR_W  (CPR_W),
+    .EXTRA_W(EXTRA_W)
+) u_sid_angle_axis_checker (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .ready(ready_q),
+    .cpr(cpr_used_q),
+    .position(position_q),
+    .remaining(remaining_q),
+    .one_count(einc_extra),
+    .count_up(count_up),
+    .count_down(count_down),
+    .illegal(illegal),
+    .speed_grant(speed_grant_i),
+    .speed_inflight(inflight_q),
+    .speed_done(speed_done_i),
+    .einc_grant(einc_grant_i),
+    .einc_pending(einc_pending_q)
+);
+
+bind sid_cordic sid_cordic_checker u_sid_cordic_checker (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .en_cordic(pm.en_cordic),
+    .cordic_busy(pm.cordic_busy),
+    .req_valid(angle.req_valid),
+    .req_ready(angle.req_ready),
+    .req_axis(angle.req_axis),
+    .req_pair(angle.req_pair),
+    .res_valid(angle.res_valid),
+    .res_axis(angle.res_axis),
+    .res_pair(angle.res_pair),
+    .count(count_q),
+    .pop(pop),
+    .core_busy(core_busy_q),
+    .last_step(last_step),
+    .corr_valid(corr_valid_q)
+);

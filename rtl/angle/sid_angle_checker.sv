@@ -1,0 +1,57 @@
+module sid_angle_checker
+  import sid_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic req_valid,
+    input logic req_ready,
+    input logic [AXIS_W-1:0] req_axis,
+    input sid_pair_e req_pair,
+    input sid_angle_t req_angle,
+    input logic div_start,
+    input logic div_busy,
+    input logic div_done,
+    input logic [NUM_AXES-1:0] sample_event,
+    input logic [NUM_AXES-1:0] job_event,
+    input logic [NUM_AXES-1:0] encoder_fault
+);
+
+  // request handshake
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid && !req_ready |=> req_valid)
+  else $error("request withdrawn before it was accepted");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid && !req_ready |=> $stable(
+      req_axis
+  ) && $stable(
+      req_pair
+  ) && $stable(
+      req_angle
+  ))
+  else $error("request changed before it was accepted");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(req_valid))
+  else $error("request valid unknown");
+
+  assert property (@(posedge clk_i) $past(!rst_ni) |-> !req_valid)
+  else $error("request in the first cycle after reset");
+
+  // one division at a time
+  assert property (@(posedge clk_i) disable iff (!rst_ni) div_start |-> !div_busy)
+  else $error("divider started while busy");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) div_start |=> div_busy)
+  else $error("divider did not start");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) div_done |-> !div_busy)
+  else $error("divider done while busy");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      sample_event
+  ) && !$isunknown(
+      job_event
+  ) |-> !$isunknown(
+      encoder_fault
+  ))
+  else $error("encoder fault unknown");
+
+endmodule

@@ -1,0 +1,280 @@
+module sid_angle_request
+  import sid_pkg::*;
+#(
+    parameter int CYCLES_W  = 16,
+    parameter int LATENCY_W = 9
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic [NUM_AXES-1:0] sample_event_i,
+    input logic [NUM_AXES-1:0] job_event_i,
+    input sid_angle_t theta_i[NUM_AXES],
+    input sid_omega_t omega_i[NUM_AXES],
+    input logic [CYCLES_W-1:0] delay_i[NUM_AXES],
+    input logic [CYCLES_W-1:0] advance_i[NUM_AXES],
+    input logic [LATENCY_W-1:0] latency_i[NUM_AXES],
+
+    output logic req_valid_o,
+    input logic req_ready_i,
+    output logic [AXIS_W-1:0] req_axis_o,
+    output sid_pair_e req_pair_o,
+    output sid_angle_t req_angle_o
+);
+
+  localparam int HALF_W = OMEGA_W / 2;
+  localparam int SUM_W = ANGLE_W + 8;
+  localparam int FACTOR_W = CYCLES_W + 2;
+  localparam int HIGH_W = SUM_W - HALF_W;
+  localparam int LOW_W = HALF_W + 1 + FACTOR_W;
+  localparam int SLOTS = 2 * NUM_AXES;
+  localparam int SLOT_W = $clog2(SLOTS);
+
+  typedef enum logic {
+    KIND_VERTEX = 1'b0,
+    KIND_OUT = 1'b1
+  } kind_e;
+
+  // snapshots at the events
+  sid_angle_t vertex_theta_q[NUM_AXES];
+  sid_omega_t vertex_omega_q[NUM_AXES];
+  sid_angle_t out_theta_q[NUM_AXES];
+  sid_omega_t out_omega_q[NUM_AXES];
+  logic [NUM_AXES-1:0] vertex_need_q;
+  logic [NUM_AXES-1:0] out_need_q;
+  logic [NUM_AXES-1:0] vertex_inflight_q;
+
+  // issue to the multiplier, vertices first
+  logic issue;
+  logic [AXIS_W-1:0] issue_axis;
+  kind_e issue_kind;
+
+  always_comb begin
+    issue = 1'b0;
+    issue_axis = '0;
+    issue_kind = KIND_VERTEX;
+    for (int n = NUM_AXES - 1; n >= 0; n--) begin
+      if (out_need_q[n]) begin
+        issue = 1'b1;
+        issue_axis = AXIS_W'(unsigned'(n));
+        issue_kind = KIND_OUT;
+      end
+    end
+    for (int n = NUM_AXES - 1; n >= 0; n--) begin
+      if (vertex_need_q[n]) begin
+        issue = 1'b1;
+        issue_axis = AXIS_W'(unsigned'(n));
+        issue_kind = KIND_VERTEX;
+      end
+    end
+  end
+
+  logic write_valid;
+  logic [AXIS_W-1:0] write_axis;
+  kind_e write_kind;
+  sid_angle_t write_angle;
+
+  always_ff @(posedge clk_i) begin
+    for (int n = 0; n < NUM_AXES; n++) begin
+      if (sample_event_i[n]) begin
+        vertex_theta_q[n] <= theta_i[n];
+        vertex_omega_q[n] <= omega_i[n];
+      end
+      if (job_event_i[n]) begin
+        out_theta_q[n] <= theta_i[n];
+        out_omega_q[n] <= omega_i[n];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      vertex_need_q <= '0;
+      out_need_q <= '0;
+      vertex_inflight_q <= '0;
+    end else begin
+      for (int n = 0; n < NUM_AXES; n++) begin
+        if (write_valid && (write_axis == AXIS_W'(unsigned'(n))) && (write_kind == KIND_VERTEX)) begin
+          vertex_inflight_q[n] <= 1'b0;
+        end
+        if (issue && (issue_axis == AXIS_W'(unsigned'(n)))) begin
+          if (issue_kind == KIND_VERTEX) begin
+            vertex_need_q[n] <= 1'b0;
+            vertex_inflight_q[n] <= 1'b1;
+          end else begin
+            out_need_q[n] <= 1'b0;
+          end
+        end
+        if (sample_event_i[n]) begin
+          vertex_need_q[n] <= 1'b1;
+        end
+        if (job_event_i[n]) begin
+          out_need_q[n] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // multiply-add, theta + (omega x cycles + 128) / 256; the pin-to-theta latency is added back
+  logic stage0_valid_q;
+  logic stage1_valid_q;
+  logic stage2_valid_q;
+  logic [AXIS_W-1:0] stage0_axis_q;
+  logic [AXIS_W-1:0] stage1_axis_q;
+  logic [AXIS_W-1:0] stage2_axis_q;
+  kind_e stage0_kind_q;
+  kind_e stage1_kind_q;
+  kind_e stage2_kind_q;
+  sid_angle_t stage0_theta_q;
+  sid_angle_t stage1_theta_q;
+  sid_angle_t stage2_theta_q;
+  sid_omega_t stage0_omega_q;
+  logic signed [FACTOR_W-1:0] stage0_factor_q;
+  logic signed [HIGH_W-1:0] high_q;
+  logic signed [LOW_W-1:0] low_q;
+  logic [ANGLE_W-1:0] shift_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      stage0_valid_q <= 1'b0;
+      stage1_valid_q <= 1'b0;
+      stage2_valid_q <= 1'b0;
+    end else begin
+      stage0_valid_q <= issue;
+      stage1_valid_q <= stage0_valid_q;
+      stage2_valid_q <= stage1_valid_q;
+    end
+  end
+
+  logic [FACTOR_W-1:0] vertex_cycles;
+  logic [FACTOR_W-1:0] out_cycles;
+
+  assign vertex_cycles = FACTOR_W'(latency_i[issue_axis]) - FACTOR_W'(delay_i[issue_axis]);
+  assign out_cycles = FACTOR_W'(advance_i[issue_axis]) + FACTOR_W'(latency_i[issue_axis]);
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      stage0_axis_q <= issue_axis;
+      stage0_kind_q <= issue_kind;
+      if (issue_kind == KIND_VERTEX) begin
+        stage0_theta_q  <= vertex_theta_q[issue_axis];
+        stage0_omega_q  <= vertex_omega_q[issue_axis];
+        stage0_factor_q <= $signed(vertex_cycles);
+      end else begin
+        stage0_theta_q  <= out_theta_q[issue_axis];
+        stage0_omega_q  <= out_omega_q[issue_axis];
+        stage0_factor_q <= $signed(out_cycles);
+      end
+    end
+    stage1_axis_q <= stage0_axis_q;
+    stage1_kind_q <= stage0_kind_q;
+    stage1_theta_q <= stage0_theta_q;
+    high_q <= HIGH_W'(FACTOR_W'($signed(stage0_omega_q[OMEGA_W-1:HALF_W])) * stage0_factor_q);
+    low_q <= LOW_W'($signed(FACTOR_W'({1'b0, stage0_omega_q[HALF_W-1:0]})) * stage0_factor_q);
+    stage2_axis_q <= stage1_axis_q;
+    stage2_kind_q <= stage1_kind_q;
+    stage2_theta_q <= stage1_theta_q;
+    shift_q <= ANGLE_W'(({high_q, HALF_W'(0)} + $unsigned(SUM_W'(low_q)) + SUM_W'(8'd128)) >> 8);
+  end
+
+  assign write_valid = stage2_valid_q;
+  assign write_axis  = stage2_axis_q;
+  assign write_kind  = stage2_kind_q;
+  assign write_angle = stage2_theta_q + shift_q;
+
+  // angles in hand and requests waiting
+  sid_angle_t vertex_angle_q[NUM_AXES];
+  sid_angle_t out_angle_q[NUM_AXES];
+  logic [NUM_AXES-1:0] park_pending_q;
+  logic [NUM_AXES-1:0] out_pending_q;
+  logic [SLOTS-1:0] candidate;
+  logic load;
+  logic select_valid;
+  logic [SLOT_W-1:0] select;
+  logic [AXIS_W-1:0] select_axis;
+  sid_pair_e select_pair;
+
+  always_comb begin
+    for (int n = 0; n < NUM_AXES; n++) begin
+      candidate[2*n]   = park_pending_q[n] && !vertex_need_q[n] && !vertex_inflight_q[n];
+      candidate[2*n+1] = out_pending_q[n];
+    end
+  end
+
+  always_comb begin
+    select_valid = 1'b0;
+    select = '0;
+    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
+      if (candidate[slot]) begin
+        select_valid = 1'b1;
+        select = SLOT_W'(unsigned'(slot));
+      end
+    end
+  end
+
+  assign select_axis = select[SLOT_W-1:1];
+  assign select_pair = select[0] ? PAIR_OUT : PAIR_PARK;
+  assign load = !req_valid_o || req_ready_i;
+
+  always_ff @(posedge clk_i) begin
+    if (write_valid) begin
+      if (write_kind == KIND_VERTEX) begin
+        vertex_angle_q[write_axis] <= write_angle;
+      end else begin
+        out_angle_q[write_axis] <= write_angle;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      park_pending_q <= '0;
+      out_pending_q  <= '0;
+    end else begin
+      for (int n = 0; n < NUM_AXES; n++) begin
+        if (load && select_valid && (select_axis == AXIS_W'(unsigned'(n)))) begin
+          if (select_pair == PAIR_PARK) begin
+            park_pending_q[n] <= 1'b0;
+          end else begin
+            out_pending_q[n] <= 1'b0;
+          end
+        end
+        if (job_event_i[n]) begin
+          park_pending_q[n] <= 1'b1;
+        end
+        if (write_valid && (write_axis == AXIS_W'(unsigned'(n))) && (write_kind == KIND_OUT)) begin
+          out_pending_q[n] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // request register, held until accepted
+  logic req_valid_q;
+  logic [AXIS_W-1:0] req_axis_q;
+  sid_pair_e req_pair_q;
+  sid_angle_t req_angle_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+    end else if (load) begin
+      req_valid_q <= select_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load && select_valid) begin
+      req_axis_q <= select_axis;
+      req_pair_q <= select_pair;
+      req_angle_q <= (select_pair == PAIR_PARK) ? vertex_angle_q[select_axis] :
+          out_angle_q[select_axis];
+    end
+  end
+
+  assign req_valid_o = req_valid_q;
+  assign req_axis_o  = req_axis_q;
+  assign req_pair_o  = req_pair_q;
+  assign req_angle_o = req_angle_q;
+
+endmodule

@@ -1,0 +1,4 @@
+rtl/angle/sid_angle_checker.sv
+rtl/angle/sid_angle_axis_checker.sv
+rtl/angle/sid_cordic_checker.sv
+rtl/angle/sid_angle_bind.sv
