@@ -1,0 +1,1051 @@
+module tb_pwm;
+  import sid_pkg::*;
+
+  localparam longint WATCHDOG_CYCLES = 3_000_000;
+  localparam int W_PHASE = CFG_PWM_FIRST;
+  localparam int W_EVENT = CFG_PWM_FIRST + 1;
+  localparam int W_DEAD = CFG_PWM_FIRST + 2;
+  localparam int W_MIN = CFG_PWM_FIRST + 3;
+  localparam int W_COMP = CFG_PWM_FIRST + 4;
+  localparam int SLOTS = 4;
+  localparam int LATENCY = 9;
+
+  logic clk;
+  logic rst_n;
+  longint cycle;
+  int errors;
+  int seed;
+  int checks;
+
+  sid_cfg_if cfg ();
+  sid_event_if events ();
+  sid_vref_if vref ();
+  sid_comp_if comp ();
+  sid_switch_if sw ();
+  sid_trip_if trip ();
+  sid_gate_if gate ();
+  sid_pm_if pm ();
+
+  logic [NUM_AXES-1:0] clk_axis;
+
+  for (genvar n = 0; n < NUM_AXES; n++) begin : g_axis
+    sid_clock_gate u_clock_gate (
+        .clk_i(clk),
+        .en_i(pm.en_axis[n]),
+        .test_en_i(1'b0),
+        .clk_o(clk_axis[n])
+    );
+
+    sid_pwm #(
+        .AXIS(n)
+    ) u_dut (
+        .clk_i(clk),
+        .clk_axis_i(clk_axis[n]),
+        .rst_ni(rst_n),
+        .cfg(cfg),
+        .events(events),
+        .vref(vref),
+        .comp(comp),
+        .sw(sw),
+        .trip(trip),
+        .gate(gate),
+        .pm(pm)
+    );
+  end
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // reference model, written from the modulator specification
+
+  // what the stimulus reached
+  int cov_zero;
+  int cov_full;
+  int cov_suppress_high;
+  int cov_suppress_low;
+  int cov_comp_pos;
+  int cov_comp_neg;
+  int cov_comp_none;
+  int cov_deferred;
+  int cov_flip;
+  int cov_lost;
+
+  typedef struct {
+    int left;
+    int compare[3];
+    int period;
+    bit hyst;
+  } reference_t;
+
+  typedef struct {
+    longint due;
+    int kind;
+  } pending_t;
+
+  // carrier and gate enable, clk_i
+  int m_count[NUM_AXES];
+  bit m_rising[NUM_AXES];
+  int m_period[NUM_AXES];
+  int m_pend_period[NUM_AXES];
+  bit m_pend[NUM_AXES];
+  bit m_running[NUM_AXES];
+  bit m_full[NUM_AXES];
+  bit m_outstanding[NUM_AXES];
+  int m_timer[NUM_AXES];
+  pending_t m_due[NUM_AXES][$];
+  longint m_now;
+
+  // axis domain
+  reference_t m_pipe[NUM_AXES][$];
+  int m_shadow[NUM_AXES][3];
+  int m_shadow_period[NUM_AXES];
+  bit m_shadow_hyst[NUM_AXES];
+  int m_target[NUM_AXES][3];
+  int m_use[NUM_AXES][3];
+  bit m_pending[NUM_AXES][3];
+  bit m_held[NUM_AXES][3];
+  bit m_lock[NUM_AXES][3];
+  bit m_started[NUM_AXES][3];
+  bit m_last[NUM_AXES][3];
+  int m_run[NUM_AXES][3];
+  bit [5:0] m_request[NUM_AXES];
+  bit m_hyst[NUM_AXES];
+  bit [2:0] m_state[NUM_AXES];
+  int m_acc[NUM_AXES][3];
+  int m_ontime[NUM_AXES][3];
+
+  // expected outputs in the current cycle
+  bit e_sample[NUM_AXES];
+  bit e_job[NUM_AXES];
+  int e_deadline[NUM_AXES];
+  bit e_load[NUM_AXES];
+  bit e_ready[NUM_AXES];
+  bit e_ontime_valid[NUM_AXES];
+
+  function automatic int clamp_period(input int value);
+    return (value < 16) ? 16 : value;
+  endfunction
+
+  function automatic int prm_period(input int n);
+    return clamp_period(int'(cfg.prm[n][PRM_PERIOD][15:0]));
+  endfunction
+
+  function automatic sid_prm_mode_t prm_mode(input int n);
+    return sid_prm_mode_t'(cfg.prm[n][PRM_MODE]);
+  endfunction
+
+  function automatic bit high_state(input int count, input bit rising, input int period,
+                                    input int compare);
+    int x;
+    x = rising ? count : 2 * period - count;
+    return x < compare || x >= 2 * period - compare;
+  endfunction
+
+  function automatic bit extreme(input int compare, input int period);
+    return compare == 0 || compare >= period;
+  endfunction
+
+  // compares from v_alpha, v_beta as the specification states them
+  task automatic reference_compares(input int n, input int alpha, input int beta, input int period,
+                                    input bit [2:0] pos, input bit [2:0] neg,
+                                    output int compare[3]);
+    longint s;
+    longint v[3];
+    longint hi;
+    longint lo;
+    longint d;
+    longint c;
+    longint amount;
+    int dead_high;
+    int dead_low;
+    int min_pulse;
+    dead_high = int'(cfg.cfg[n][W_DEAD][7:0]);
+    dead_low = int'(cfg.cfg[n][W_DEAD][15:8]);
+    min_pulse = int'(cfg.cfg[n][W_MIN][15:0]);
+    amount = longint'(cfg.cfg[n][W_COMP][7:0]);
+    s = (longint'(113512) * beta + 16384) >>> 15;
+    v[0] = 4 * longint'(alpha);
+    v[1] = s - 2 * longint'(alpha);
+    v[2] = -s - 2 * longint'(alpha);
+    hi = v[0];
+    lo = v[0];
+    for (int k = 1; k < 3; k++) begin
+      if (v[k] > hi) hi = v[k];
+      if (v[k] < lo) lo = v[k];
+    end
+    for (int k = 0; k < 3; k++) begin
+      d = (2 * v[k] + 131072 - hi - lo) >>> 1;
+      if (d < 0) d = 0;
+      if (d > 131072) d = 131072;
+      c = d * longint'(period) + 65536;
+      if (amount != 0 && pos[k]) cov_comp_pos++;
+      else if (amount != 0 && neg[k]) cov_comp_neg++;
+      else if (amount != 0) cov_comp_none++;
+      if (pos[k]) c += amount * 131072;
+      else if (neg[k]) c -= amount * 131072;
+      c = c >>> 17;
+      if (c < 0) c = 0;
+      if (c > longint'(period)) c = longint'(period);
+      if (c > 0 && 2 * c < longint'(dead_high + min_pulse)) begin
+        cov_suppress_high++;
+        c = 0;
+      end else if (c < longint'(period) && 2 * (longint'(period) - c) <
+                   longint'(dead_low + min_pulse)) begin
+        cov_suppress_low++;
+        c = longint'(period);
+      end
+      compare[k] = int'(c);
+      if (c == 0) cov_zero++;
+      if (c == longint'(period)) cov_full++;
+    end
+  endtask
+
+  task automatic model_reset(input int n);
+    int period;
+    int phase;
+    period = prm_period(n);
+    phase  = int'(cfg.cfg[n][W_PHASE][16:0]);
+    if (phase >= 2 * period) phase = 0;
+    m_rising[n] = phase < period;
+    m_count[n] = m_rising[n] ? phase : 2 * period - phase;
+    m_period[n] = period;
+    m_pend[n] = 0;
+    m_pend_period[n] = 0;
+    m_running[n] = 0;
+    m_full[n] = 0;
+    m_outstanding[n] = 0;
+    m_timer[n] = 0;
+    m_due[n].delete();
+    m_pipe[n].delete();
+    m_shadow_period[n] = 0;
+    m_shadow_hyst[n] = 0;
+    m_request[n] = '0;
+    m_hyst[n] = 0;
+    m_state[n] = '0;
+    for (int k = 0; k < 3; k++) begin
+      m_shadow[n][k] = 0;
+      m_target[n][k] = 0;
+      m_use[n][k] = 0;
+      m_pending[n][k] = 0;
+      m_held[n][k] = 0;
+      m_lock[n][k] = 0;
+      m_started[n][k] = 0;
+      m_last[n][k] = 0;
+      m_run[n][k] = 0;
+      m_acc[n][k] = 0;
+      m_ontime[n][k] = 0;
+    end
+    e_sample[n] = 0;
+    e_job[n] = 0;
+    e_deadline[n] = 0;
+    e_load[n] = 0;
+    e_ready[n] = 0;
+    e_ontime_valid[n] = 0;
+  endtask
+
+  task automatic model_step(input int n);
+    sid_prm_mode_t mode;
+    bit enable;
+    bit en;
+    bit ready;
+    bit job;
+    bit lost;
+    bit clear;
+    bit zero_next;
+    bit top_next;
+    bit vertex_next;
+    bit rise_mid;
+    bit fall_mid;
+    bit load_vertex;
+    bit transfer;
+    bit point;
+    int kind;
+    int delay;
+    int period_next;
+    int count_next;
+    bit rising_next;
+    int active;
+    bit fire;
+    int fire_kind;
+    bit tick;
+    int timer_period;
+    int half;
+    int to_zero;
+    int to_top;
+    bit vertex;
+    int dead_high;
+    int dead_low;
+    bit [5:0] request_next;
+    bit sample_now;
+
+    mode = prm_mode(n);
+    enable = cfg.axis_enable[n];
+    en = pm.en_axis[n];
+    ready = e_ready[n];
+    job = e_job[n];
+    sample_now = e_sample[n];
+    delay = int'(cfg.cfg[n][W_EVENT][15:0]);
+    timer_period = clamp_period(int'(cfg.prm[n][PRM_TIMER][15:0]));
+    dead_high = int'(cfg.cfg[n][W_DEAD][7:0]);
+    dead_low = int'(cfg.cfg[n][W_DEAD][15:8]);
+
+    lost = job && m_outstanding[n] && !ready;
+    if (lost && m_running[n]) cov_lost++;
+    clear = !enable || pm.parked || trip.released[n] || lost;
+
+    // next carrier position
+    zero_next = 0;
+    top_next = 0;
+    if (cfg.restart) begin
+      int phase;
+      phase = int'(cfg.cfg[n][W_PHASE][16:0]);
+      if (phase >= 2 * m_period[n]) phase = 0;
+      rising_next = phase < m_period[n];
+      count_next = rising_next ? phase : 2 * m_period[n] - phase;
+      zero_next = rising_next && count_next == 0;
+      top_next = !rising_next && count_next == m_period[n];
+    end else if (m_rising[n]) begin
+      top_next = m_count[n] == m_period[n] - 1;
+      rising_next = !top_next;
+      count_next = m_count[n] + 1;
+    end else begin
+      zero_next   = m_count[n] == 1;
+      rising_next = zero_next;
+      count_next  = m_count[n] - 1;
+    end
+    vertex_next = zero_next || top_next;
+
+    case (mode.load_mode)
+      LOAD_ZERO: load_vertex = zero_next;
+      LOAD_PERIOD: load_vertex = top_next;
+      LOAD_BOTH: load_vertex = vertex_next;
+      default: load_vertex = 0;
+    endcase
+    transfer = (m_full[n] || ready) && !clear && en &&
+        (load_vertex || mode.load_mode == LOAD_IMMEDIATE);
+
+    if (transfer && vertex_next) period_next = m_shadow_period[n];
+    else if (m_pend[n] && vertex_next) period_next = m_pend_period[n];
+    else if (!m_running[n] && zero_next) period_next = prm_period(n);
+    else period_next = m_period[n];
+    if (top_next && !cfg.restart) count_next = period_next;
+
+    // carrier points and delayed events
+    half = m_period[n] / 2;
+    rise_mid = rising_next && !zero_next && count_next == half;
+    fall_mid = !rising_next && !top_next && count_next == half;
+    kind = top_next ? 2 : rise_mid ? 1 : fall_mid ? 3 : 0;
+    case (mode.sample_mode)
+      SMP_ZERO: point = zero_next;
+      SMP_PERIOD: point = top_next;
+      SMP_BOTH: point = vertex_next;
+      default: point = vertex_next || rise_mid || fall_mid;
+    endcase
+    fire = point && delay == 0;
+    fire_kind = kind;
+    for (int i = 0; i < m_due[n].size(); i++) begin
+      if (m_due[n][i].due == m_now + 1) begin
+        fire_kind = m_due[n][i].kind;
+        fire = 1;
+      end
+    end
+    active = 0;
+    for (int i = 0; i < m_due[n].size(); i++) if (m_due[n][i].due > m_now) active++;
+    for (int i = m_due[n].size() - 1; i >= 0; i--) begin
+      if (m_due[n][i].due <= m_now + 1) m_due[n].delete(i);
+    end
+    if (point && delay != 0 && active < SLOTS) begin
+      pending_t p;
+      p.due  = m_now + 1 + delay;
+      p.kind = kind;
+      m_due[n].push_back(p);
+    end
+
+    tick = !cfg.restart && m_timer[n] + 1 >= timer_period;
+    m_timer[n] = cfg.restart ? 0 : (m_timer[n] + 1 >= timer_period) ? 0 : m_timer[n] + 1;
+
+    // axis domain
+    vertex = (m_rising[n] && m_count[n] == 0) || (!m_rising[n] && m_count[n] == m_period[n]);
+    e_ready[n] = 0;
+    if (en) begin
+      if (vref.valid[n]) begin
+        reference_t r;
+        bit hyst_law;
+        hyst_law = vref.law[n] == LAW_HYST_VAR || vref.law[n] == LAW_HYST_LIM;
+        reference_compares(n, int'(vref.v_alpha[n]), int'(vref.v_beta[n]), prm_period(n),
+                           comp.current_pos[n], comp.current_neg[n], r.compare);
+        r.left   = LATENCY;
+        r.period = prm_period(n);
+        r.hyst   = hyst_law;
+        m_pipe[n].push_back(r);
+      end
+
+      for (int k = 0; k < 3; k++) begin
+        bit same;
+        bit flip;
+        bit take;
+        int compare;
+        bit state;
+        bit start;
+        bit started_next;
+        int run_next;
+        same = high_state(m_count[n], m_rising[n], m_period[n], m_use[n][k]) ==
+            high_state(m_count[n], m_rising[n], m_period[n], m_target[n][k]);
+        flip = vertex && m_held[n][k] && extreme(m_use[n][k], m_period[n]) &&
+            extreme(m_target[n][k], m_period[n]);
+        take = m_pending[n][k] && (!m_started[n][k] ||
+                                   ((!m_lock[n][k] || vertex) && (same || flip)));
+        compare = take ? m_target[n][k] : m_use[n][k];
+        if (take && m_started[n][k] && !same) cov_flip++;
+        if (m_pending[n][k] && !take && m_started[n][k] && m_target[n][k] != m_use[n][k]) begin
+          cov_deferred++;
+        end
+        state = m_hyst[n] ? m_state[n][k] :
+            high_state(m_count[n], m_rising[n], m_period[n], compare);
+        if (m_hyst[n]) start = 1;
+        else if (extreme(compare, m_period[n])) start = vertex;
+        else start = !m_rising[n] && m_count[n] == compare;
+        started_next = m_running[n] && (m_started[n][k] || start);
+        run_next = (state != m_last[n][k]) ? 0 : (m_run[n][k] == 255) ? 255 : m_run[n][k] + 1;
+        request_next[2*k] = started_next && state && run_next >= dead_high;
+        request_next[2*k+1] = started_next && !state && run_next >= dead_low;
+
+        if (transfer) begin
+          m_target[n][k]  = m_shadow[n][k];
+          m_pending[n][k] = 1;
+        end else if (take) begin
+          m_pending[n][k] = 0;
+        end
+        if (vertex) m_held[n][k] = 1;
+        else if (take) m_held[n][k] = 0;
+        if (take && m_started[n][k] && !same) m_lock[n][k] = 1;
+        else if (vertex) m_lock[n][k] = 0;
+        m_use[n][k] = compare;
+        m_started[n][k] = started_next;
+        m_last[n][k] = state;
+        m_run[n][k] = run_next;
+
+        if (sample_now) begin
+          m_ontime[n][k] = m_acc[n][k];
+          m_acc[n][k] = state;
+        end else if (state && m_acc[n][k] != 65535) begin
+          m_acc[n][k]++;
+        end
+      end
+      m_request[n] = request_next;
+      e_ontime_valid[n] = sample_now;
+      if (transfer) m_hyst[n] = m_shadow_hyst[n];
+      if (sw.valid[n]) m_state[n] = sw.state[n];
+
+      for (int i = 0; i < m_pipe[n].size(); i++) m_pipe[n][i].left--;
+      if (m_pipe[n].size() > 0 && m_pipe[n][0].left == 0) begin
+        m_shadow[n] = m_pipe[n][0].compare;
+        m_shadow_period[n] = m_pipe[n][0].period;
+        m_shadow_hyst[n] = m_pipe[n][0].hyst;
+        void'(m_pipe[n].pop_front());
+        e_ready[n] = 1;
+      end
+    end
+
+    // clk_i state
+    if (clear) m_running[n] = 0;
+    else if (transfer) m_running[n] = 1;
+    if (clear || transfer) m_full[n] = 0;
+    else if (ready) m_full[n] = 1;
+    if (job) m_outstanding[n] = 1;
+    else if (ready || !enable || pm.parked || trip.released[n]) m_outstanding[n] = 0;
+
+    if (transfer && !vertex_next) begin
+      m_pend_period[n] = m_shadow_period[n];
+      m_pend[n] = 1;
+    end else if (vertex_next) begin
+      m_pend[n] = 0;
+    end
+
+    m_count[n] = count_next;
+    m_rising[n] = rising_next;
+    m_period[n] = period_next;
+
+    // outputs of the next cycle
+    e_sample[n] = fire;
+    e_job[n] = mode.async_enable ? tick : fire;
+    to_zero = m_rising[n] ? 2 * m_period[n] - m_count[n] : m_count[n];
+    to_top = m_rising[n] ? m_period[n] - m_count[n] : m_count[n] + m_period[n];
+    if (mode.async_enable) begin
+      e_deadline[n] = timer_period;
+    end else if (mode.load_mode == LOAD_IMMEDIATE) begin
+      case (mode.sample_mode)
+        SMP_ZERO, SMP_PERIOD: e_deadline[n] = 2 * m_period[n];
+        SMP_BOTH: e_deadline[n] = m_period[n];
+        default:
+        e_deadline[n] = (fire_kind == 0 || fire_kind == 3) ? m_period[n] / 2 :
+            m_period[n] - m_period[n] / 2;
+      endcase
+    end else if (mode.load_mode == LOAD_ZERO) begin
+      e_deadline[n] = to_zero;
+    end else if (mode.load_mode == LOAD_PERIOD) begin
+      e_deadline[n] = to_top;
+    end else begin
+      e_deadline[n] = (to_zero < to_top) ? to_zero : to_top;
+    end
+    e_load[n] = (mode.load_mode == LOAD_IMMEDIATE) ? transfer : load_vertex;
+  endtask
+
+  always @(posedge clk) begin
+    for (int n = 0; n < NUM_AXES; n++) begin
+      if (!rst_n) model_reset(n);
+      else model_step(n);
+    end
+    m_now = rst_n ? m_now + 1 : 0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // comparison with the design, in the middle of each cycle
+
+  bit check_enable;
+  int report_limit;
+
+  task automatic mismatch(input int n, input string what, input longint got, input longint want);
+    errors++;
+    if (report_limit > 0) begin
+      report_limit--;
+      $display("cycle %0d axis %0d: %s is %0d, expected %0d", cycle, n, what, got, want);
+    end
+  endtask
+
+  always @(negedge clk) begin
+    if (rst_n && check_enable) begin
+      for (int n = 0; n < NUM_AXES; n++) begin
+        bit [5:0] want_request;
+        want_request = m_running[n] ? m_request[n] : '0;
+        checks++;
+        if (gate.request[n] !== want_request) mismatch(n, "request", gate.request[n], want_request);
+        if (gate.running[n] !== m_running[n]) mismatch(n, "running", gate.running[n], m_running[n]);
+        if (events.sample_event[n] !== e_sample[n]) begin
+          mismatch(n, "sample_event", events.sample_event[n], e_sample[n]);
+        end
+        if (events.job_event[n] !== e_job[n])
+          mismatch(n, "job_event", events.job_event[n], e_job[n]);
+        if (e_job[n] && events.deadline[n] !== sid_time_t'(e_deadline[n])) begin
+          mismatch(n, "deadline", events.deadline[n], e_deadline[n]);
+        end
+        if (events.load_point[n] !== e_load[n]) begin
+          mismatch(n, "load_point", events.load_point[n], e_load[n]);
+        end
+        if (events.compares_ready[n] !== e_ready[n]) begin
+          mismatch(n, "compares_ready", events.compares_ready[n], e_ready[n]);
+        end
+        if (cfg.pwm_status[n][0][15:0] !== m_count[n][15:0]) begin
+          mismatch(n, "carrier", cfg.pwm_status[n][0][15:0], m_count[n]);
+        end
+        if (cfg.pwm_status[n][1][15:0] !== m_period[n][15:0]) begin
+          mismatch(n, "period", cfg.pwm_status[n][1][15:0], m_period[n]);
+        end
+        if (pm.en_axis[n] && sw.ontime_valid[n] !== e_ontime_valid[n]) begin
+          mismatch(n, "ontime_valid", sw.ontime_valid[n], e_ontime_valid[n]);
+        end
+        if (pm.en_axis[n] && e_ontime_valid[n]) begin
+          for (int k = 0; k < 3; k++) begin
+            if (sw.ontime[n][k] !== m_ontime[n][k][15:0]) begin
+              mismatch(n, $sformatf("ontime[%0d]", k), sw.ontime[n][k], m_ontime[n][k]);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // pulse and edge monitors on the requests
+
+  bit pulse_check;
+  longint running_cycles;
+  longint loads;
+  longint pulse_quiet_until;
+  int pulse_checks;
+  int high_edges[NUM_AXES][3];
+  longint last_edge[NUM_AXES][6];
+  bit [5:0] last_request[NUM_AXES];
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      for (int n = 0; n < NUM_AXES; n++) begin
+        last_request[n] = '0;
+        for (int g = 0; g < 6; g++) last_edge[n][g] = -1;
+      end
+    end else begin
+      for (int n = 0; n < NUM_AXES; n++) begin
+        int min_pulse;
+        min_pulse = int'(cfg.cfg[n][W_MIN][15:0]);
+        for (int g = 0; g < 6; g++) begin
+          bit now;
+          now = gate.request[n][g];
+          if (now != last_request[n][g]) begin
+            // a pulse that ends while the axis runs must be as wide as the minimum
+            if (pulse_check && cycle > pulse_quiet_until && !now && gate.running[n] &&
+                last_edge[n][g] >= 0) begin
+              pulse_checks++;
+              if (cycle - last_edge[n][g] < min_pulse) begin
+                mismatch(n, $sformatf("pulse width of gate %0d", g), cycle - last_edge[n][g],
+                         min_pulse);
+              end
+            end
+            last_edge[n][g] = now ? cycle : -1;
+          end
+          if (!gate.running[n]) last_edge[n][g] = -1;
+        end
+        last_request[n] = gate.request[n];
+        if (gate.running[n]) running_cycles++;
+        if (events.load_point[n] && gate.running[n]) loads++;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // scheduler and datapath stand-in: a vref some cycles after each job event
+
+  int lat_min;
+  int lat_max;
+  int skip_percent;
+  int amplitude;
+  bit hyst_law;
+  longint vref_due[NUM_AXES];
+  longint last_vref[NUM_AXES];
+  bit bfm_enable;
+  bit force_vref[NUM_AXES];
+
+  function automatic int random_range(input int low, input int high);
+    return low + int'($urandom_range(high - low));
+  endfunction
+
+  always @(negedge clk) begin
+    vref.valid <= '0;
+    sw.valid   <= '0;
+    if (!rst_n) begin
+      for (int n = 0; n < NUM_AXES; n++) begin
+        vref_due[n]  = -1;
+        last_vref[n] = -100;
+      end
+    end else begin
+      for (int n = 0; n < NUM_AXES; n++) begin
+        if (force_vref[n]) begin
+          vref_due[n]   = cycle;
+          force_vref[n] = 0;
+        end else if (!bfm_enable) begin
+          continue;
+        end
+        if (events.job_event[n] && vref_due[n] < 0 && $urandom_range(99) >= skip_percent) begin
+          vref_due[n] = cycle + random_range(lat_min, lat_max);
+        end
+        if (vref_due[n] >= 0 && cycle >= vref_due[n] && cycle - last_vref[n] >= 3) begin
+          vref.valid[n] <= 1'b1;
+          vref.law[n] <= hyst_law ? LAW_HYST_VAR : (($urandom_range(
+              1
+          ) == 0) ? LAW_PI : LAW_DEADBEAT);
+          vref.v_alpha[n] <= sid_q15_t'(random_range(-amplitude, amplitude));
+          vref.v_beta[n] <= sid_q15_t'(random_range(-amplitude, amplitude));
+          vref_due[n]  = -1;
+          last_vref[n] = cycle;
+        end
+        if ($urandom_range(15) == 0) begin
+          sw.valid[n] <= 1'b1;
+          sw.state[n] <= 3'($urandom_range(7));
+        end
+        if ($urandom_range(199) == 0) begin
+          int sign;
+          sign = $urandom_range(2);
+          comp.current_pos[n] <= sign == 1 ? 3'($urandom_range(7)) : 3'b000;
+          comp.current_neg[n] <= sign == 2 ? 3'($urandom_range(7)) : 3'b000;
+        end
+      end
+    end
+  end
+
+  function automatic bit in_flight(input int n);
+    return cycle - last_vref[n] < LATENCY + 3;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // test steps
+
+  task automatic step(input int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic wait_quiet();
+    for (int n = 0; n < NUM_AXES; n++) begin
+      while (in_flight(n)) step(1);
+    end
+  endtask
+
+  task automatic set_mode(input int n, input sid_sample_mode_e sample_mode,
+                          input sid_load_mode_e load_mode, input bit async_enable);
+    sid_prm_mode_t mode;
+    mode = '0;
+    mode.law = hyst_law ? LAW_HYST_VAR : LAW_PI;
+    mode.sample_mode = sample_mode;
+    mode.load_mode = load_mode;
+    mode.async_enable = async_enable;
+    cfg.prm[n][PRM_MODE] = sid_word_t'(mode);
+  endtask
+
+  task automatic set_axis(input int n, input int period, input int dead_high, input int dead_low,
+                          input int min_pulse, input int delay);
+    cfg.prm[n][PRM_PERIOD] = sid_word_t'(period);
+    cfg.cfg[n][W_DEAD] = sid_word_t'({dead_low[7:0], dead_high[7:0]});
+    cfg.cfg[n][W_MIN] = sid_word_t'(min_pulse);
+    cfg.cfg[n][W_EVENT] = sid_word_t'(delay);
+  endtask
+
+  task automatic pause_bfm();
+    bfm_enable = 0;
+    step(1);
+    wait_quiet();
+  endtask
+
+  task automatic set_enable(input int n, input bit value);
+    pause_bfm();
+    cfg.axis_enable[n] = value;
+    pm.en_axis[n] = value && !pm.parked;
+    bfm_enable = 1;
+  endtask
+
+  task automatic set_park(input bit value);
+    pause_bfm();
+    pm.parked = value;
+    for (int n = 0; n < NUM_AXES; n++) pm.en_axis[n] = cfg.axis_enable[n] && !value;
+    bfm_enable = 1;
+  endtask
+
+  task automatic set_gate(input int n, input bit value);
+    pause_bfm();
+    pm.en_axis[n] = value;
+    bfm_enable = 1;
+  endtask
+
+  task automatic pulse_restart();
+    cfg.restart = 1'b1;
+    step(1);
+    cfg.restart = 1'b0;
+  endtask
+
+  task automatic pulse_released(input int n);
+    trip.released[n] = 1'b1;
+    step(1);
+    trip.released[n] = 1'b0;
+  endtask
+
+  task automatic all_axes(input int period, input int dead_high, input int dead_low,
+                          input int min_pulse, input int delay, input sid_sample_mode_e sample_mode,
+                          input sid_load_mode_e load_mode, input bit async_enable);
+    pause_bfm();
+    pulse_quiet_until = cycle + 200 + 3 * ((period > m_period[0]) ? period : m_period[0]);
+    for (int n = 0; n < NUM_AXES; n++) begin
+      set_axis(n, period, dead_high, dead_low, min_pulse, delay);
+      set_mode(n, sample_mode, load_mode, async_enable);
+    end
+    bfm_enable = 1;
+  endtask
+
+  // immediate loads whose load point falls near a vertex
+  task automatic immediate_near_vertices(input int n);
+    int period;
+    bfm_enable = 0;
+    step(LATENCY + 3);
+    for (int offset = -3; offset <= 3; offset++) begin
+      for (int top = 0; top < 2; top++) begin
+        period = m_period[n];
+        // the load point is LATENCY + 1 cycles after the valid, which follows the request
+        if (top == 1) begin
+          while (!(m_rising[n] && m_count[n] == period - (LATENCY + 2) + offset)) step(1);
+        end else begin
+          while (!(!m_rising[n] && m_count[n] == LATENCY + 2 - offset)) step(1);
+        end
+        force_vref[n] = 1;
+        step(random_range(20, 60));
+      end
+    end
+    bfm_enable = 1;
+  endtask
+
+  // sample events of the four axes follow the quarter stagger exactly
+  longint first_event[NUM_AXES];
+  logic [15:0] dropped_before;
+  task automatic stagger_check(input int period);
+    for (int n = 0; n < NUM_AXES; n++) first_event[n] = -1;
+    while (first_event[0] < 0 || first_event[1] < 0 || first_event[2] < 0 ||
+           first_event[3] < 0) begin
+      for (int n = 0; n < NUM_AXES; n++) begin
+        if (events.sample_event[n] && first_event[n] < 0 && (n == 0 || first_event[0] >= 0)) begin
+          first_event[n] = cycle;
+        end
+      end
+      step(1);
+    end
+    for (int n = 1; n < NUM_AXES; n++) begin
+      longint gap;
+      gap = first_event[n] - first_event[0];
+      checks++;
+      if (gap != longint'(2 * period - n * period / 2)) begin
+        mismatch(n, "stagger", gap, 2 * period - n * period / 2);
+      end
+    end
+  endtask
+
+  task automatic run_random(input int count);
+    step(count);
+  endtask
+
+  initial begin
+    longint watchdog;
+    errors = 0;
+    cov_zero = 0;
+    cov_full = 0;
+    cov_suppress_high = 0;
+    cov_suppress_low = 0;
+    cov_comp_pos = 0;
+    cov_comp_neg = 0;
+    cov_comp_none = 0;
+    cov_deferred = 0;
+    cov_flip = 0;
+    cov_lost = 0;
+    checks = 0;
+    pulse_checks = 0;
+    report_limit = 20;
+    check_enable = 0;
+    pulse_check = 1;
+    bfm_enable = 0;
+    pulse_quiet_until = 0;
+    lat_min = 20;
+    lat_max = 120;
+    skip_percent = 0;
+    amplitude = 18000;
+    hyst_law = 0;
+    rst_n = 1'b0;
+    cfg.restart = 1'b0;
+    cfg.axis_enable = '0;
+    pm.parked = 1'b0;
+    pm.en_axis = '1;
+    trip.released = '0;
+    trip.tripped = '0;
+    trip.override = '0;
+    vref.valid = '0;
+    sw.valid = '0;
+    for (int n = 0; n < NUM_AXES; n++) begin
+      cfg.cfg[n] = '0;
+      cfg.prm[n] = '0;
+      comp.current_pos[n] = '0;
+      comp.current_neg[n] = '0;
+      sw.state[n] = '0;
+      vref.law[n] = LAW_PI;
+      vref.v_alpha[n] = '0;
+      vref.v_beta[n] = '0;
+      force_vref[n] = 0;
+      cfg.cfg[n][W_PHASE] = sid_word_t'(n * 100);
+    end
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    all_axes(200, 5, 7, 10, 0, SMP_ZERO, LOAD_ZERO, 0);
+    step(4);
+    rst_n = 1'b1;
+    check_enable = 1;
+    bfm_enable = 1;
+    step(50);
+    for (int n = 0; n < NUM_AXES; n++) set_enable(n, 1);
+
+    // every load mode under every sample mode
+    $display("cycle %0d: every load mode under every sample mode", cycle);
+    for (int load = 0; load < 4; load++) begin
+      for (int sample = 0; sample < 4; sample ++) begin
+        all_axes(200, 5, 7, 10, sample * 7, sid_sample_mode_e'(sample), sid_load_mode_e'(load), 0);
+        run_random(3000);
+      end
+    end
+
+    // immediate loads at and near the vertices
+    $display("cycle %0d: immediate loads at and near the vertices", cycle);
+    all_axes(300, 6, 9, 12, 0, SMP_BOTH, LOAD_IMMEDIATE, 0);
+    run_random(2000);
+    immediate_near_vertices(0);
+    immediate_near_vertices(1);
+
+    // 0% and 100% with dead time and minimum pulse
+    $display("cycle %0d: 0%% and 100%% with dead time and minimum pulse", cycle);
+    amplitude = 32767;
+    for (int load = 0; load < 4; load++) begin
+      all_axes(250, 20, 30, 40, 0, SMP_BOTH, sid_load_mode_e'(load), 0);
+      run_random(6000);
+    end
+    amplitude = 18000;
+
+    // frequent immediate loads against a wide minimum pulse
+    $display("cycle %0d: frequent immediate loads against a wide minimum pulse", cycle);
+    amplitude = 32767;
+    lat_min   = 3;
+    lat_max   = 60;
+    all_axes(200, 10, 10, 30, 0, SMP_QUAD, LOAD_IMMEDIATE, 0);
+    run_random(20000);
+    all_axes(200, 10, 10, 30, 0, SMP_QUAD, LOAD_BOTH, 0);
+    run_random(20000);
+    amplitude = 18000;
+    lat_min   = 20;
+    lat_max   = 120;
+
+    // dead time 0 and 255
+    $display("cycle %0d: dead time 0 and 255", cycle);
+    all_axes(1000, 0, 0, 0, 0, SMP_ZERO, LOAD_BOTH, 0);
+    run_random(8000);
+    all_axes(1000, 255, 255, 20, 0, SMP_ZERO, LOAD_BOTH, 0);
+    run_random(8000);
+    all_axes(1000, 255, 3, 0, 0, SMP_PERIOD, LOAD_IMMEDIATE, 0);
+    run_random(8000);
+
+    // period at its minimum, below it, and changed while running
+    $display("cycle %0d: period at its minimum, below it, and changed while running", cycle);
+    pulse_check = 0;
+    lat_min = 4;
+    lat_max = 10;
+    all_axes(16, 1, 1, 2, 0, SMP_ZERO, LOAD_ZERO, 0);
+    run_random(1000);
+    all_axes(0, 0, 0, 0, 0, SMP_BOTH, LOAD_IMMEDIATE, 0);
+    run_random(1000);
+    lat_min = 20;
+    lat_max = 120;
+    for (int i = 0; i < 12; i++) begin
+      all_axes(random_range(100, 700), 4, 4, 8, 0, SMP_ZERO, sid_load_mode_e'(i % 4), 0);
+      run_random(random_range(300, 3000));
+    end
+    pulse_check = 1;
+
+    // an event delay longer than four sample intervals loses carrier points
+    pulse_check = 0;
+    all_axes(100, 2, 2, 4, 230, SMP_QUAD, LOAD_BOTH, 0);
+    dropped_before = cfg.pwm_status[0][5][15:0];
+    run_random(2000);
+    checks++;
+    if (cfg.pwm_status[0][5][15:0] == dropped_before) begin
+      mismatch(0, "dropped carrier points", 0, 1);
+    end
+    all_axes(100, 2, 2, 4, 0, SMP_QUAD, LOAD_BOTH, 0);
+    run_random(1000);
+    pulse_check = 1;
+
+    // phase offsets and a common restart
+    $display("cycle %0d: phase offsets and a common restart", cycle);
+    for (int n = 0; n < NUM_AXES; n++) set_enable(n, 0);
+    all_axes(1000, 5, 5, 10, 0, SMP_ZERO, LOAD_ZERO, 0);
+    for (int n = 0; n < NUM_AXES; n++) cfg.cfg[n][W_PHASE] = sid_word_t'(n * 500);
+    step(4000);
+    pulse_restart();
+    stagger_check(1000);
+    cfg.cfg[0][W_PHASE] = 32'd5000;
+    pulse_restart();
+    step(3000);
+    for (int n = 0; n < NUM_AXES; n++) set_enable(n, 1);
+    run_random(6000);
+
+    // asynchronous mode, timer not a divisor of the carrier
+    $display("cycle %0d: asynchronous mode, timer not a divisor of the carrier", cycle);
+    for (int n = 0; n < NUM_AXES; n++) cfg.prm[n][PRM_TIMER] = sid_word_t'(137 + 50 * n);
+    all_axes(200, 5, 7, 10, 30, SMP_BOTH, LOAD_BOTH, 1);
+    lat_min = 20;
+    lat_max = 100;
+    run_random(6000);
+    all_axes(200, 5, 7, 10, 30, SMP_QUAD, LOAD_IMMEDIATE, 1);
+    run_random(6000);
+    lat_min = 20;
+    lat_max = 120;
+
+    // dead-time compensation through zero current
+    $display("cycle %0d: dead-time compensation through zero current", cycle);
+    all_axes(400, 8, 8, 10, 0, SMP_BOTH, LOAD_BOTH, 0);
+    pause_bfm();
+    for (int n = 0; n < NUM_AXES; n++) cfg.cfg[n][W_COMP] = sid_word_t'(12);
+    bfm_enable = 1;
+    for (int i = 0; i < 30; i++) begin
+      for (int n = 0; n < NUM_AXES; n++) begin
+        comp.current_pos[n] = (i % 3 == 0) ? 3'b111 : 3'b000;
+        comp.current_neg[n] = (i % 3 == 2) ? 3'b111 : 3'b000;
+      end
+      run_random(random_range(100, 500));
+    end
+
+    // hysteresis law, lost loops, disable, park and release
+    $display("cycle %0d: hysteresis law, lost loops, disable, park and release", cycle);
+    pulse_check = 0;
+    hyst_law = 1;
+    run_random(4000);
+    hyst_law = 0;
+    run_random(2000);
+    pulse_check  = 1;
+    skip_percent = 30;
+    run_random(6000);
+    skip_percent = 0;
+    set_enable(2, 0);
+    run_random(1500);
+    set_enable(2, 1);
+    set_park(1);
+    run_random(1500);
+    set_park(0);
+    run_random(1500);
+    pulse_released(1);
+    run_random(1500);
+    set_gate(3, 0);
+    run_random(700);
+    set_gate(3, 1);
+    run_random(2000);
+
+    // reset in mid-period
+    $display("cycle %0d: reset in mid-period", cycle);
+    step(137);
+    rst_n = 1'b0;
+    step(3);
+    rst_n = 1'b1;
+    run_random(4000);
+
+    // largest period
+    $display("cycle %0d: largest period", cycle);
+    pulse_check = 0;
+    all_axes(65535, 10, 10, 20, 0, SMP_ZERO, LOAD_ZERO, 0);
+    run_random(150000);
+
+    $display("compares: %0d at 0%%, %0d at 100%%, %0d and %0d suppressed (high, low)", cov_zero,
+             cov_full, cov_suppress_high, cov_suppress_low);
+    $display("compensation: %0d up, %0d down, %0d none; %0d deferred cycles, %0d flips, %0d lost",
+             cov_comp_pos, cov_comp_neg, cov_comp_none, cov_deferred, cov_flip, cov_lost);
+    if (cov_zero == 0 || cov_full == 0 || cov_suppress_high == 0 || cov_suppress_low == 0 ||
+        cov_comp_pos == 0 || cov_comp_neg == 0 || cov_comp_none == 0 || cov_deferred == 0 ||
+        cov_flip == 0 || cov_lost == 0) begin
+      errors++;
+      $display("a case of the test plan was not reached");
+    end
+    if (errors == 0 && checks > 100000 && pulse_checks > 1000) begin
+      $display("TEST PASSED tb_pwm (%0d checks, %0d pulses)", checks, pulse_checks);
+    end else begin
+      $display("running %0d cycles, %0d loads", running_cycles, loads);
+      $display("TEST FAILED tb_pwm (%0d errors, %0d checks, %0d pulses)", errors, checks,
+               pulse_checks);
+      $error("tb_pwm failed");
+    end
+    $finish;
+  end
+
+  initial begin
+    #(2 * WATCHDOG_CYCLES);
+    $display("TEST FAILED tb_pwm (watchdog at cycle %0d)", cycle);
+    $error("watchdog");
+    $finish;
+  end
+
+endmodule

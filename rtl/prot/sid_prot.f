@@ -1,0 +1,1 @@
+rtl/prot/sid_prot.sv

@@ -1,0 +1,2 @@
+rtl/prot/sid_prot_checker.sv
+rtl/prot/sid_prot_bind.sv

@@ -1,0 +1,15 @@
+bind sid_pwm sid_pwm_checker u_sid_pwm_checker (
+    .clk_i(clk_i),
+    .clk_axis_i(clk_axis_i),
+    .rst_ni(rst_ni),
+    .en_axis(pm.en_axis[AXIS]),
+    .request(gate_request),
+    .running(running_q),
+    .dead_high(dead_high),
+    .dead_low(dead_low),
+    .vref_valid(vref.valid[AXIS]),
+    .compares_ready(compares_ready),
+    .count(count_q),
+    .period(period_q),
+    .rising(rising_q)
+);

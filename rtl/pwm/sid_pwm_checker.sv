@@ -1,0 +1,104 @@
+module sid_pwm_checker
+  import sid_pkg::*;
+(
+    input logic clk_i,
+    input logic clk_axis_i,
+    input logic rst_ni,
+    input logic en_axis,
+    input logic [GATES_PER_AXIS-1:0] request,
+    input logic running,
+    input logic [DEAD_W-1:0] dead_high,
+    input logic [DEAD_W-1:0] dead_low,
+    input logic vref_valid,
+    input logic compares_ready,
+    input sid_period_t count,
+    input sid_period_t period,
+    input logic rising
+);
+
+  localparam logic [8:0] SETTLE = 9'd256;
+  localparam int REFERENCE_LATENCY = 9;
+
+  // own off counters, and quiet time since a dead-time change
+  logic [GATES_PER_AXIS-1:0][DEAD_W:0] off_count;
+  logic [GATES_PER_AXIS-1:0][DEAD_W+1:0] run_off;
+  logic [GATES_PER_AXIS-1:0][DEAD_W+1:0] run_off_q;
+  logic [DEAD_W-1:0] dead_high_q;
+  logic [DEAD_W-1:0] dead_low_q;
+  logic [8:0] quiet;
+
+  always_comb begin
+    for (int g = 0; g < GATES_PER_AXIS; g++) begin
+      run_off[g] = request[g] ? '0 : {1'b0, off_count[g]} + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      off_count <= '0;
+      run_off_q <= '0;
+      dead_high_q <= '0;
+      dead_low_q <= '0;
+      quiet <= '0;
+    end else begin
+      for (int g = 0; g < GATES_PER_AXIS; g++) begin
+        if (request[g]) begin
+          off_count[g] <= '0;
+        end else if (off_count[g] != '1) begin
+          off_count[g] <= off_count[g] + 1'b1;
+        end
+      end
+      run_off_q   <= run_off;
+      dead_high_q <= dead_high;
+      dead_low_q  <= dead_low;
+      if (dead_high != dead_high_q || dead_low != dead_low_q) begin
+        quiet <= '0;
+      end else if (quiet != SETTLE) begin
+        quiet <= quiet + 9'd1;
+      end
+    end
+  end
+
+  // valids seen by the reference stage
+  logic [REFERENCE_LATENCY-1:0] valid_history;
+
+  always_ff @(posedge clk_axis_i) begin
+    if (!rst_ni) begin
+      valid_history <= '0;
+    end else begin
+      valid_history <= {valid_history[REFERENCE_LATENCY-2:0], vref_valid};
+    end
+  end
+
+  for (genvar k = 0; k < NUM_LEGS; k++) begin : g_leg
+    a_exclusive :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(request[2*k] && request[2*k+1]));
+
+    a_gap_high :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (quiet == SETTLE && !request[2*k]) |=>
+        (!request[2*k] || run_off_q[2*k+1] >= {2'b0, dead_high_q}));
+
+    a_gap_low :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (quiet == SETTLE && !request[2*k+1]) |=>
+        (!request[2*k+1] || run_off_q[2*k] >= {2'b0, dead_low_q}));
+  end
+
+  a_idle_off :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !running |-> request == '0);
+
+  a_carrier_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      count <= period && (rising || count != '0));
+
+  // the reference stage stalls while its clock is gated
+  a_reference_latency :
+  assert property (@(posedge clk_axis_i) disable iff (!rst_ni || !en_axis)
+      vref_valid |-> ##REFERENCE_LATENCY compares_ready);
+
+  a_ready_cause :
+  assert property (@(posedge clk_axis_i) disable iff (!rst_ni || !en_axis)
+      compares_ready |-> valid_history[REFERENCE_LATENCY-1]);
+
+endmodule

@@ -1,0 +1,314 @@
+module sid_pwm_ref
+  import sid_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic valid_i,
+    input sid_law_e law_i,
+    input sid_q15_t v_alpha_i,
+    input sid_q15_t v_beta_i,
+    input sid_period_t period_i,
+    input logic [NUM_LEGS-1:0] current_pos_i,
+    input logic [NUM_LEGS-1:0] current_neg_i,
+    input logic [DEAD_W-1:0] dead_high_i,
+    input logic [DEAD_W-1:0] dead_low_i,
+    input logic [15:0] min_pulse_i,
+    input logic [7:0] amount_i,
+    output sid_period_t compare_o[NUM_LEGS],
+    output sid_period_t period_o,
+    output logic hyst_o,
+    output logic ready_toggle_o
+);
+
+  localparam int FRAC = 17;
+  localparam int VOLT_W = 21;
+  localparam int DUTY_W = FRAC + 1;
+  localparam int PRODUCT_W = DUTY_W + PERIOD_W;
+  localparam int SUM_W = PRODUCT_W + 2;
+  localparam int CLARKE_W = Q15_W + OPERAND_W;
+
+  // sqrt(3)/2 with 17 fraction bits
+  localparam logic signed [OPERAND_W-1:0] SQRT3_HALF = 18'sd113512;
+  localparam logic signed [VOLT_W-1:0] ONE = VOLT_W'(1) <<< FRAC;
+
+  typedef logic signed [VOLT_W-1:0] volt_t;
+  typedef logic [DUTY_W-1:0] duty_t;
+
+  // input capture and beta product
+  logic valid1_q;
+  logic signed [CLARKE_W-1:0] beta_product_q;
+  sid_q15_t alpha1_q;
+  sid_period_t period1_q;
+  logic hyst1_q;
+  logic [NUM_LEGS-1:0] pos1_q;
+  logic [NUM_LEGS-1:0] neg1_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      valid1_q <= 1'b0;
+    end else begin
+      valid1_q <= valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      beta_product_q <= v_beta_i * SQRT3_HALF;
+      alpha1_q <= v_alpha_i;
+      period1_q <= period_i;
+      hyst1_q <= (law_i == LAW_HYST_VAR) || (law_i == LAW_HYST_LIM);
+      pos1_q <= current_pos_i;
+      neg1_q <= current_neg_i;
+    end
+  end
+
+  // inverse clarke
+  logic valid2_q;
+  volt_t phase2_q[NUM_LEGS];
+  sid_period_t period2_q;
+  logic hyst2_q;
+  logic [NUM_LEGS-1:0] pos2_q;
+  logic [NUM_LEGS-1:0] neg2_q;
+  volt_t beta_scaled;
+  volt_t alpha_scaled;
+
+  assign beta_scaled  = volt_t'((beta_product_q + CLARKE_W'(1 <<< 14)) >>> 15);
+  assign alpha_scaled = volt_t'(alpha1_q);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      valid2_q <= 1'b0;
+    end else begin
+      valid2_q <= valid1_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid1_q) begin
+      phase2_q[0] <= alpha_scaled <<< 2;
+      phase2_q[1] <= beta_scaled - (alpha_scaled <<< 1);
+      phase2_q[2] <= -beta_scaled - (alpha_scaled <<< 1);
+      period2_q <= period1_q;
+      hyst2_q <= hyst1_q;
+      pos2_q <= pos1_q;
+      neg2_q <= neg1_q;
+    end
+  end
+
+  // extremes for zero-sequence injection
+  logic valid3_q;
+  volt_t phase3_q[NUM_LEGS];
+  volt_t high3_q;
+  volt_t low3_q;
+  sid_period_t period3_q;
+  logic hyst3_q;
+  logic [NUM_LEGS-1:0] pos3_q;
+  logic [NUM_LEGS-1:0] neg3_q;
+  volt_t high01;
+  volt_t low01;
+
+  assign high01 = (phase2_q[0] > phase2_q[1]) ? phase2_q[0] : phase2_q[1];
+  assign low01  = (phase2_q[0] < phase2_q[1]) ? phase2_q[0] : phase2_q[1];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      valid3_q <= 1'b0;
+    end else begin
+      valid3_q <= valid2_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid2_q) begin
+      phase3_q <= phase2_q;
+      high3_q <= (high01 > phase2_q[2]) ? high01 : phase2_q[2];
+      low3_q <= (low01 < phase2_q[2]) ? low01 : phase2_q[2];
+      period3_q <= period2_q;
+      hyst3_q <= hyst2_q;
+      pos3_q <= pos2_q;
+      neg3_q <= neg2_q;
+    end
+  end
+
+  // duty per phase
+  duty_t duty4_q[NUM_LEGS];
+  sid_period_t period4_q;
+  logic hyst4_q;
+  logic [NUM_LEGS-1:0] pos4_q;
+  logic [NUM_LEGS-1:0] neg4_q;
+  duty_t duty[NUM_LEGS];
+
+  always_comb begin
+    for (int k = 0; k < NUM_LEGS; k++) begin
+      logic signed [VOLT_W+2:0] sum;
+      sum = ((VOLT_W + 3)'(phase3_q[k]) <<< 1) + (VOLT_W + 3)'(ONE) - (VOLT_W + 3)'(high3_q) -
+          (VOLT_W + 3)'(low3_q);
+      sum = sum >>> 1;
+      if (sum < 0) begin
+        duty[k] = '0;
+      end else if (sum > (VOLT_W + 3)'(ONE)) begin
+        duty[k] = duty_t'(ONE);
+      end else begin
+        duty[k] = duty_t'(sum);
+      end
+    end
+  end
+
+  // scaling lane, one phase per cycle
+  logic lane_busy_q;
+  logic [1:0] lane_phase_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      lane_busy_q  <= 1'b0;
+      lane_phase_q <= '0;
+    end else if (valid3_q) begin
+      lane_busy_q  <= 1'b1;
+      lane_phase_q <= '0;
+    end else if (lane_busy_q) begin
+      lane_phase_q <= lane_phase_q + 2'd1;
+      lane_busy_q  <= lane_phase_q != 2'd2;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid3_q) begin
+      duty4_q <= duty;
+      period4_q <= period3_q;
+      hyst4_q <= hyst3_q;
+      pos4_q <= pos3_q;
+      neg4_q <= neg3_q;
+    end
+  end
+
+  // product
+  logic valid5_q;
+  logic [1:0] phase5_q;
+  logic [PRODUCT_W-1:0] product5_q;
+  sid_period_t period5_q;
+  logic hyst5_q;
+  logic [1:0] sign5_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      valid5_q <= 1'b0;
+    end else begin
+      valid5_q <= lane_busy_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lane_busy_q) begin
+      product5_q <= duty4_q[lane_phase_q] * period4_q;
+      phase5_q <= lane_phase_q;
+      period5_q <= period4_q;
+      hyst5_q <= hyst4_q;
+      sign5_q <= {neg4_q[lane_phase_q] && !pos4_q[lane_phase_q], pos4_q[lane_phase_q]};
+    end
+  end
+
+  // rounding and dead-time compensation
+  logic valid6_q;
+  logic [1:0] phase6_q;
+  sid_period_t compare6_q;
+  sid_period_t period6_q;
+  logic hyst6_q;
+  sid_period_t compensated;
+
+  always_comb begin
+    logic signed [SUM_W-1:0] sum;
+    logic signed [SUM_W-1:0] offset;
+    offset = SUM_W'(1 <<< (FRAC - 1));
+    if (sign5_q[0]) begin
+      offset = offset + (SUM_W'(amount_i) <<< FRAC);
+    end else if (sign5_q[1]) begin
+      offset = offset - (SUM_W'(amount_i) <<< FRAC);
+    end
+    sum = SUM_W'(product5_q) + offset;
+    sum = sum >>> FRAC;
+    if (sum < 0) begin
+      compensated = '0;
+    end else if (sum > SUM_W'(period5_q)) begin
+      compensated = period5_q;
+    end else begin
+      compensated = sid_period_t'(sum);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      valid6_q <= 1'b0;
+    end else begin
+      valid6_q <= valid5_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid5_q) begin
+      compare6_q <= compensated;
+      phase6_q <= phase5_q;
+      period6_q <= period5_q;
+      hyst6_q <= hyst5_q;
+    end
+  end
+
+  // minimum pulse at the gate, dead time included
+  sid_period_t suppressed;
+  logic [PERIOD_W+1:0] high_width;
+  logic [PERIOD_W+1:0] low_width;
+  logic [PERIOD_W+1:0] high_limit;
+  logic [PERIOD_W+1:0] low_limit;
+
+  assign high_width = {1'b0, compare6_q, 1'b0};
+  assign low_width  = {1'b0, period6_q - compare6_q, 1'b0};
+  assign high_limit = (PERIOD_W + 2)'(dead_high_i) + (PERIOD_W + 2)'(min_pulse_i);
+  assign low_limit  = (PERIOD_W + 2)'(dead_low_i) + (PERIOD_W + 2)'(min_pulse_i);
+
+  always_comb begin
+    suppressed = compare6_q;
+    if (compare6_q != '0 && high_width < high_limit) begin
+      suppressed = '0;
+    end else if (compare6_q < period6_q && low_width < low_limit) begin
+      suppressed = period6_q;
+    end
+  end
+
+  // shadow
+  sid_period_t result_q[NUM_LEGS-1];
+  sid_period_t shadow_q[NUM_LEGS];
+  sid_period_t shadow_period_q;
+  logic shadow_hyst_q;
+  logic ready_toggle_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid6_q && phase6_q != 2'd2) begin
+      result_q[phase6_q[0]] <= suppressed;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int k = 0; k < NUM_LEGS; k++) begin
+        shadow_q[k] <= '0;
+      end
+      shadow_period_q <= '0;
+      shadow_hyst_q   <= 1'b0;
+      ready_toggle_q  <= 1'b0;
+    end else begin
+      if (valid6_q && phase6_q == 2'd2) begin
+        ready_toggle_q <= !ready_toggle_q;
+        shadow_q[0] <= result_q[0];
+        shadow_q[1] <= result_q[1];
+        shadow_q[2] <= suppressed;
+        shadow_period_q <= period6_q;
+        shadow_hyst_q <= hyst6_q;
+      end
+    end
+  end
+
+  assign compare_o = shadow_q;
+  assign period_o = shadow_period_q;
+  assign hyst_o = shadow_hyst_q;
+  assign ready_toggle_o = ready_toggle_q;
+
+endmodule

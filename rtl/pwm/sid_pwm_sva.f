@@ -1,0 +1,2 @@
+rtl/pwm/sid_pwm_checker.sv
+rtl/pwm/sid_pwm_bind.sv
