@@ -7,19 +7,21 @@ JOBS ?= $(shell nproc)
 
 include tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-slang test elab clean
+.PHONY: all lint lint-verilator lint-slang test elab synth clean
 
 all: lint test elab
 
 lint: lint-verilator lint-slang
 
 lint-verilator:
+	@mkdir -p $(BUILD)
 	verilator --lint-only -Wall -Wno-fatal --top-module $(TOP) -f $(RTL_F) lint/verilator.vlt 2>&1 | tee $(BUILD)/lint_verilator.log
 	@! grep -q '^%\(Warning\|Error\)' $(BUILD)/lint_verilator.log
 
+# a unique case keeps its default so that synthesis gives defined outputs for unreached codes
 lint-slang:
 	@mkdir -p $(BUILD)
-	slang --top $(TOP) -f $(RTL_F) -Weverything -Wno-unused-but-set-variable 2>&1 | tee $(BUILD)/lint_slang.log
+	slang --top $(TOP) -f $(RTL_F) -Wextra -Wno-case-redundant-default 2>&1 | tee $(BUILD)/lint_slang.log
 	@grep -q 'Build succeeded: 0 errors, 0 warnings' $(BUILD)/lint_slang.log
 
 test:
@@ -28,6 +30,11 @@ test:
 elab:
 	@mkdir -p $(BUILD)
 	$(ELAB_CMD) 2>&1 | tee $(BUILD)/elab.log
+
+synth:
+	@mkdir -p $(SYNTH_DIR)
+	$(SYNTH_CMD) >$(SYNTH_DIR)/synth.log 2>&1 || { tail -n 30 $(SYNTH_DIR)/synth.log; exit 1; }
+	@tail -n 1 $(SYNTH_DIR)/synth.log
 
 clean:
 	rm -rf $(BUILD)

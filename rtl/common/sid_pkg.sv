@@ -257,11 +257,33 @@ package sid_pkg;
 
   // writable bits of each CFG and PRM word; reserved bits hold zero
   function automatic sid_word_t cfg_mask(input int word);
-    return '1;
+    unique case (word)
+      0: return 32'h3F03_01FF;
+      1: return 32'h3F3F_3F3F;
+      2, 4, 5, 6, 7: return 32'hFFFF_FFFF;
+      3: return 32'h0000_7FFF;
+      16: return 32'h0001_FFFF;
+      17, 18, 19: return 32'h0000_FFFF;
+      20: return 32'h0000_00FF;
+      24: return 32'h00FF_FFFF;
+      25, 27: return 32'h0000_00FF;
+      26: return 32'hFFFF_FFFF;
+      28: return 32'h0FFF_FFFF;
+      29: return 32'hFFFF_FF07;
+      30: return 32'h0000_FFFF;
+      32, 33: return 32'h0007_FFFF;
+      40: return 32'h0001_FFFF;
+      48, 49, 50, 51, 52, 53, 54, 55: return 32'hFFFF_FFFF;
+      default: return 32'h0000_0000;
+    endcase
   endfunction
 
   function automatic sid_word_t prm_mask(input int word);
-    return '1;
+    unique case (word)
+      PRM_MODE: return 32'h0000_00FF;
+      PRM_PERIOD, PRM_TIMER: return 32'h0000_FFFF;
+      default: return 32'hFFFF_FFFF;
+    endcase
   endfunction
 
   function automatic sid_coef_t coef(input sid_word_t word);
