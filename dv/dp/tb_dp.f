@@ -1,0 +1,5 @@
+-f rtl/common/sid_common.f
+-f rtl/dp/sid_dp.f
+-f rtl/dp/sid_dp_sva.f
+dv/model/sid_ref_pkg.sv
+dv/dp/tb_dp.sv

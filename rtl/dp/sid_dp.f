@@ -1,0 +1,6 @@
+rtl/dp/sid_dp_pkg.sv
+rtl/dp/sid_dp_seed.sv
+rtl/dp/sid_dp_norm.sv
+rtl/dp/sid_dp_rom.sv
+rtl/dp/sid_dp_mul.sv
+rtl/dp/sid_dp.sv

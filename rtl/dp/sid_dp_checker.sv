@@ -1,0 +1,146 @@
+module sid_dp_checker
+  import sid_pkg::*;
+  import sid_dp_pkg::*;
+#(
+    parameter int MAX_JOB_CYCLES = 100
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic issue,
+    input logic busy,
+    input logic done,
+    input logic isolate_dp,
+    input logic [NUM_AXES-1:0] vref_valid,
+    input logic rec_valid,
+    input logic hold,
+    input logic running,
+    input logic issue_op,
+    // only the source, destination and control fields are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input sid_dp_instr_t instr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input sid_dp_mant_t op_a_high,
+    input sid_dp_mant_t op_a_low,
+    input sid_dp_mant_t op_b,
+    input logic write_valid
+);
+
+  localparam int WRITE_LATENCY = 5;
+  localparam int TRACKED = 1 << SRC_W;
+
+  logic accepted;
+  logic pending_q;
+  int unsigned age_q;
+  int unsigned now_q;
+  int unsigned ready_q[TRACKED];
+  logic vref_seen_q;
+  logic read_early;
+  logic write_open;
+
+  // an issue while busy is ignored by the datapath
+  assign accepted = issue && !busy;
+
+  // one job at a time, done exactly once
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      pending_q <= 1'b0;
+      age_q <= 0;
+      vref_seen_q <= 1'b0;
+    end else begin
+      if (accepted) begin
+        pending_q <= 1'b1;
+        age_q <= 0;
+        vref_seen_q <= 1'b0;
+      end else if (done) begin
+        pending_q <= 1'b0;
+      end else if (pending_q) begin
+        age_q <= age_q + 1;
+      end
+      if (vref_valid != '0) begin
+        vref_seen_q <= 1'b1;
+      end
+    end
+  end
+
+  // scoreboard of the static schedule
+  function automatic logic reads_source(input sid_dp_bsel_e b_sel);
+    return b_sel inside {B_TRIG_HI, B_TRIG_LO, B_NORM, B_RECIP, B_RSQRT, B_RSQRT_SQ};
+  endfunction
+
+  function automatic logic early(input sid_dp_src_t source, input int unsigned now,
+                                 input int unsigned ready);
+    return source != SRC_ZERO && now < ready;
+  endfunction
+
+  always_comb begin
+    read_early = 1'b0;
+    write_open = 1'b0;
+    if (issue_op) begin
+      read_early = early(instr.a, now_q, ready_q[instr.a]) ||
+          early(instr.c, now_q, ready_q[instr.c]) || early(instr.alt, now_q, ready_q[instr.alt]) ||
+          early(instr.d, now_q, ready_q[instr.d]) ||
+          (reads_source(instr.b_sel) && early(instr.b_index, now_q, ready_q[instr.b_index]));
+    end
+    if (running && instr.ctl == CTL_EMIT) begin
+      read_early = read_early || now_q < ready_q[R_VA] || now_q < ready_q[R_VB];
+    end
+    if (running && (instr.ctl == CTL_FINISH || instr.ctl == CTL_REPORT)) begin
+      for (int s = 0; s < TRACKED; s++) begin
+        if (ready_q[s] > now_q + 1) begin
+          write_open = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      now_q <= 0;
+      for (int s = 0; s < TRACKED; s++) begin
+        ready_q[s] <= 0;
+      end
+    end else begin
+      now_q <= now_q + 1;
+      if (issue_op && instr.dst != SRC_ZERO) begin
+        ready_q[instr.dst] <= now_q + WRITE_LATENCY;
+      end
+    end
+  end
+
+  // parameters of a set applied with the issue are read from the second cycle on
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accepted |=> !running)
+  else $error("program started in the cycle after issue");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done |-> pending_q)
+  else $error("done without an issued job");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q |-> age_q < MAX_JOB_CYCLES)
+  else $error("job did not complete");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q || accepted || !busy || done)
+  else $error("busy without a job");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (isolate_dp || !issue_op) |=> op_a_high == '0 && op_a_low == '0 && op_b == '0)
+  else $error("multiplier operands not isolated");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(vref_valid))
+  else $error("vref valid for more than one axis");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   vref_valid != '0 |-> pending_q && !vref_seen_q && !hold)
+  else $error("vref valid outside a job, twice, or in a hold job");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_valid |-> done)
+  else $error("record outside done");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_valid |-> busy)
+  else $error("write back while idle");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !read_early)
+  else $error("program reads a register before its write");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !write_open)
+  else $error("program finishes with a write outstanding");
+
+endmodule

@@ -1,0 +1,309 @@
+package sid_dp_pkg;
+
+  import sid_pkg::*;
+
+  // pipeline widths
+  localparam int PC_W = 7;
+  localparam int SRC_W = 6;
+  localparam int EXP_W = 6;
+  localparam int SHIFT_W = 8;
+  localparam int FRAC_W = 26;
+  localparam int PRODUCT_W = 2 * OPERAND_W;
+  localparam int LOW_W = 14;
+  localparam int WINDOW_W = 44;
+  localparam int GUARD_W = 2;
+  localparam int SUM_W = WINDOW_W + 2;
+  localparam int SEED_W = 17;
+  localparam int RECIP_INDEX_W = 8;
+  localparam int RSQRT_INDEX_W = 9;
+  localparam int SCRATCH_REGS = 27;
+  localparam int REG_W = 5;
+  localparam int FLAG_W = 4;
+  localparam int COUNT_W = 32;
+
+  typedef logic [SRC_W-1:0] sid_dp_src_t;
+  typedef logic [PC_W-1:0] sid_dp_pc_t;
+  typedef logic signed [EXP_W-1:0] sid_dp_exp_t;
+  typedef logic signed [SHIFT_W-1:0] sid_dp_shift_t;
+  typedef logic signed [OPERAND_W-1:0] sid_dp_mant_t;
+  typedef logic signed [PRODUCT_W-1:0] sid_dp_product_t;
+  typedef logic signed [WINDOW_W-1:0] sid_dp_window_t;
+  typedef logic signed [SUM_W-1:0] sid_dp_sum_t;
+
+  // operand B: mantissa and exponent, value = mant * 2^(exp - 17)
+  typedef struct packed {
+    sid_dp_mant_t mant;
+    sid_dp_exp_t  exp;
+  } sid_dp_operand_t;
+
+  // program entry points
+  localparam sid_dp_pc_t PC_PI = 7'd0;
+  localparam sid_dp_pc_t PC_DEADBEAT = 7'd88;
+  localparam sid_dp_pc_t PC_HYST = 7'd104;
+  localparam sid_dp_pc_t PC_PREPARE = 7'd120;
+
+  // sources, codes below SCRATCH_REGS are scratch registers
+  localparam sid_dp_src_t SRC_ZERO = 6'd32;
+  localparam sid_dp_src_t SRC_INT_D = 6'd33;
+  localparam sid_dp_src_t SRC_INT_Q = 6'd34;
+  localparam sid_dp_src_t SRC_VLAST_D = 6'd35;
+  localparam sid_dp_src_t SRC_VLAST_Q = 6'd36;
+  localparam sid_dp_src_t SRC_SAMPLE0 = 6'd37;
+  localparam sid_dp_src_t SRC_SAMPLE1 = 6'd38;
+  localparam sid_dp_src_t SRC_SAMPLE2 = 6'd39;
+  localparam sid_dp_src_t SRC_SAMPLE3 = 6'd40;
+  localparam sid_dp_src_t SRC_SIN_PARK = 6'd41;
+  localparam sid_dp_src_t SRC_COS_PARK = 6'd42;
+  localparam sid_dp_src_t SRC_SIN_OUT = 6'd43;
+  localparam sid_dp_src_t SRC_COS_OUT = 6'd44;
+  localparam sid_dp_src_t SRC_OMEGA = 6'd45;
+  localparam sid_dp_src_t SRC_ID_REF = 6'd46;
+  localparam sid_dp_src_t SRC_IQ_REF = 6'd47;
+  localparam sid_dp_src_t SRC_VLIMIT = 6'd48;
+  localparam sid_dp_src_t SRC_VDC_MIN = 6'd49;
+  localparam sid_dp_src_t SRC_ONE = 6'd50;
+  localparam sid_dp_src_t SRC_THREE_HALVES = 6'd51;
+  localparam sid_dp_src_t SRC_TWO = 6'd52;
+  localparam sid_dp_src_t SRC_SQ_MIN = 6'd53;
+
+  // scratch registers, names on one line share a register
+  localparam sid_dp_src_t R_IA = 6'd0, R_AD = 6'd0, R_DD = 6'd0;
+  localparam sid_dp_src_t R_IB = 6'd1, R_ED = 6'd1;
+  localparam sid_dp_src_t R_IC = 6'd2, R_AQ = 6'd2;
+  localparam sid_dp_src_t R_V = 6'd3;
+  localparam sid_dp_src_t R_W = 6'd4, R_VA = 6'd4;
+  localparam sid_dp_src_t R_TA = 6'd5, R_EQ = 6'd5, R_DQ = 6'd5;
+  localparam sid_dp_src_t R_TB = 6'd6, R_QD = 6'd6;
+  localparam sid_dp_src_t R_SBC = 6'd7, R_QQ = 6'd7;
+  localparam sid_dp_src_t R_RT = 6'd8, R_SQ = 6'd8;
+  localparam sid_dp_src_t R_WLQ = 6'd9, R_VB = 6'd9;
+  localparam sid_dp_src_t R_WLD = 6'd10, R_MLD = 6'd10;
+  localparam sid_dp_src_t R_IBETA = 6'd11, R_LV = 6'd11;
+  localparam sid_dp_src_t R_IALPHA = 6'd12, R_C2V = 6'd12;
+  localparam sid_dp_src_t R_R = 6'd13;
+  localparam sid_dp_src_t R_KREF_D = 6'd14, R_K = 6'd14;
+  localparam sid_dp_src_t R_KREF_Q = 6'd15, R_MLQ = 6'd15;
+  localparam sid_dp_src_t R_LD = 6'd16, R_YA = 6'd16;
+  localparam sid_dp_src_t R_HD = 6'd17, R_YB = 6'd17;
+  localparam sid_dp_src_t R_LQ = 6'd18, R_W15 = 6'd18;
+  localparam sid_dp_src_t R_HQ = 6'd19, R_C2 = 6'd19;
+  localparam sid_dp_src_t R_KR = 6'd20;
+  localparam sid_dp_src_t R_ID = 6'd21;
+  localparam sid_dp_src_t R_IQ = 6'd22;
+  localparam sid_dp_src_t R_VD = 6'd23;
+  localparam sid_dp_src_t R_VQ = 6'd24;
+  localparam sid_dp_src_t R_ITD = 6'd25;
+  localparam sid_dp_src_t R_ITQ = 6'd26;
+
+  // constant table, B operands
+  localparam logic [5:0] K_ONE = 6'd0;
+  localparam logic [5:0] K_TWO_THIRDS = 6'd1;
+  localparam logic [5:0] K_ONE_THIRD = 6'd2;
+  localparam logic [5:0] K_INV_SQRT3 = 6'd3;
+
+  // result shifts by the format of operand A, B being a coefficient
+  localparam sid_dp_shift_t SH_WIDE = -8'sd17;
+  localparam sid_dp_shift_t SH_HALF = -8'sd18;
+  localparam sid_dp_shift_t SH_SAMPLE = 8'sd9;
+  localparam sid_dp_shift_t SH_OMEGA = -8'sd31;
+  // internal A against a normalized sine or cosine
+  localparam sid_dp_shift_t SH_TRIG = -8'sd21;
+  // squared magnitude kept as |v|^2 / 16, its inverse root quartered to match
+  localparam sid_dp_shift_t SH_SQUARE = -8'sd21;
+  localparam sid_dp_shift_t SH_ROOT = -8'sd19;
+
+  typedef enum logic [3:0] {
+    B_ZERO,
+    B_PRM,
+    B_CONST,
+    B_TRIG_HI,
+    B_TRIG_LO,
+    B_NORM,
+    B_RECIP,
+    B_RSQRT,
+    B_RSQRT_SQ
+  } sid_dp_bsel_e;
+
+  typedef enum logic [1:0] {
+    LIMIT_NONE,
+    LIMIT_MIN,
+    LIMIT_MAX
+  } sid_dp_limit_e;
+
+  // preload = init or hold
+  typedef enum logic [2:0] {
+    PRED_NONE,
+    PRED_PRELOAD_ALT,
+    PRED_PRELOAD_CZERO,
+    PRED_IBASE,
+    PRED_HOLD_KILL,
+    PRED_HOLD_ALT,
+    PRED_FF
+  } sid_dp_pred_e;
+
+  typedef enum logic [1:0] {
+    FLAG_NONE,
+    FLAG_VDC,
+    FLAG_LIMIT
+  } sid_dp_flag_e;
+
+  typedef enum logic [1:0] {
+    CTL_NONE,
+    CTL_EMIT,
+    CTL_FINISH,
+    CTL_REPORT
+  } sid_dp_ctl_e;
+
+  typedef struct packed {
+    logic op;
+    sid_dp_src_t a;
+    sid_dp_bsel_e b_sel;
+    logic [5:0] b_index;
+    sid_dp_src_t c;
+    logic neg_p;
+    logic neg_c;
+    sid_dp_shift_t shift;
+    sid_dp_limit_e limit;
+    sid_dp_src_t d;
+    sid_dp_pred_e pred;
+    sid_dp_src_t alt;
+    sid_dp_src_t dst;
+    sid_dp_flag_e flag;
+    sid_dp_ctl_e ctl;
+  } sid_dp_instr_t;
+
+  // flag bits of the job
+  localparam int FLAG_BIT_LIMIT = 0;
+  localparam int FLAG_BIT_VDC = 1;
+  localparam int FLAG_BIT_INIT = 2;
+  localparam int FLAG_BIT_HOLD = 3;
+
+  // status words, offset from ST_DP_FIRST
+  localparam int DP_ST_ID = 0;
+  localparam int DP_ST_IQ = 1;
+  localparam int DP_ST_VD = 2;
+  localparam int DP_ST_VQ = 3;
+  localparam int DP_ST_VALPHA_BETA = 4;
+  localparam int DP_ST_VDC = 5;
+  localparam int DP_ST_FLAGS = 6;
+  localparam int DP_ST_COUNT = 7;
+
+  localparam sid_dp_instr_t NOP = '{
+      op: 1'b0,
+      a: SRC_ZERO,
+      b_sel: B_ZERO,
+      b_index: '0,
+      c: SRC_ZERO,
+      neg_p: 1'b0,
+      neg_c: 1'b0,
+      shift: '0,
+      limit: LIMIT_NONE,
+      d: SRC_ZERO,
+      pred: PRED_NONE,
+      alt: SRC_ZERO,
+      dst: SRC_ZERO,
+      flag: FLAG_NONE,
+      ctl: CTL_NONE
+  };
+
+  // dst = c + a * b
+  function automatic sid_dp_instr_t mac(input sid_dp_src_t dst, input sid_dp_src_t a,
+                                        input sid_dp_bsel_e b_sel, input logic [5:0] b_index,
+                                        input sid_dp_src_t c, input sid_dp_shift_t shift);
+    sid_dp_instr_t instr;
+    instr = NOP;
+    instr.op = 1'b1;
+    instr.dst = dst;
+    instr.a = a;
+    instr.b_sel = b_sel;
+    instr.b_index = b_index;
+    instr.c = c;
+    instr.shift = shift;
+    return instr;
+  endfunction
+
+  // dst = c - a * b
+  function automatic sid_dp_instr_t msub(input sid_dp_src_t dst, input sid_dp_src_t a,
+                                         input sid_dp_bsel_e b_sel, input logic [5:0] b_index,
+                                         input sid_dp_src_t c, input sid_dp_shift_t shift);
+    sid_dp_instr_t instr;
+    instr = mac(dst, a, b_sel, b_index, c, shift);
+    instr.neg_p = 1'b1;
+    return instr;
+  endfunction
+
+  function automatic sid_dp_instr_t control(input sid_dp_ctl_e ctl);
+    sid_dp_instr_t instr;
+    instr = NOP;
+    instr.ctl = ctl;
+    return instr;
+  endfunction
+
+  function automatic sid_dp_operand_t const_coef(input logic [5:0] index);
+    sid_dp_operand_t operand;
+    unique case (index)
+      K_ONE: operand = '{mant: 18'sd65536, exp: 6'sd1};
+      K_TWO_THIRDS: operand = '{mant: 18'sd87381, exp: 6'sd0};
+      K_ONE_THIRD: operand = '{mant: 18'sd87381, exp: -6'sd1};
+      K_INV_SQRT3: operand = '{mant: 18'sd75675, exp: 6'sd0};
+      default: operand = '{mant: '0, exp: '0};
+    endcase
+    return operand;
+  endfunction
+
+  // round an internal value to Q1.15, saturating
+  function automatic sid_q15_t round_q15(input sid_wide_t value);
+    logic signed [WIDE_W:0] rounded;
+    rounded = ($signed({value[WIDE_W-1], value}) + (WIDE_W + 1)'(1 << (FRAC_W - Q15_W))) >>>
+        (FRAC_W - Q15_W + 1);
+    if (rounded > (WIDE_W + 1)'(32767)) begin
+      return 16'sh7fff;
+    end else if (rounded < -(WIDE_W + 1)'(32768)) begin
+      return -16'sh8000;
+    end
+    return rounded[Q15_W-1:0];
+  endfunction
+
+  // round Q2.30 to Q1.15, saturating
+  function automatic sid_q15_t round_trig_q15(input sid_trig_t value);
+    logic signed [TRIG_W:0] rounded;
+    rounded = ($signed({value[TRIG_W-1], value}) + (TRIG_W + 1)'(1 << 14)) >>> 15;
+    if (rounded > (TRIG_W + 1)'(32767)) begin
+      return 16'sh7fff;
+    end else if (rounded < -(TRIG_W + 1)'(32768)) begin
+      return -16'sh8000;
+    end
+    return rounded[Q15_W-1:0];
+  endfunction
+
+  // product placed in the adder window, bit 0 weighs 2^-2 of the result lsb
+  function automatic sid_dp_window_t place(input sid_dp_product_t product,
+                                           input logic signed [SHIFT_W:0] amount);
+    logic signed [WINDOW_W+PRODUCT_W-1:0] extended;
+    logic [SHIFT_W:0] magnitude;
+    extended = (WINDOW_W + PRODUCT_W)'(product);
+    if (amount >= 0) begin
+      if (product == '0) begin
+        return '0;
+      end
+      if (amount >= (SHIFT_W + 1)'(WINDOW_W)) begin
+        return product[PRODUCT_W-1] ? {1'b1, {(WINDOW_W - 1) {1'b0}}}
+                                    : {1'b0, {(WINDOW_W - 1) {1'b1}}};
+      end
+      extended = extended <<< amount;
+      if (extended[WINDOW_W+PRODUCT_W-1:WINDOW_W-1] != '0 &&
+          extended[WINDOW_W+PRODUCT_W-1:WINDOW_W-1] != '1) begin
+        return product[PRODUCT_W-1] ? {1'b1, {(WINDOW_W - 1) {1'b0}}}
+                                    : {1'b0, {(WINDOW_W - 1) {1'b1}}};
+      end
+      return extended[WINDOW_W-1:0];
+    end
+    magnitude = -amount;
+    if (magnitude >= (SHIFT_W + 1)'(PRODUCT_W)) begin
+      return {WINDOW_W{product[PRODUCT_W-1]}};
+    end
+    extended = extended >>> magnitude;
+    return extended[WINDOW_W-1:0];
+  endfunction
+
+endpackage
