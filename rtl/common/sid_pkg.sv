@@ -273,7 +273,6 @@ package sid_pkg;
       30: return 32'h0000_FFFF;
       32, 33: return 32'h0007_FFFF;
       40: return 32'h0001_FFFF;
-      48, 49, 50, 51, 52, 53, 54, 55: return 32'hFFFF_FFFF;
       default: return 32'h0000_0000;
     endcase
   endfunction
@@ -281,8 +280,12 @@ package sid_pkg;
   function automatic sid_word_t prm_mask(input int word);
     unique case (word)
       PRM_MODE: return 32'h0000_00FF;
-      PRM_PERIOD, PRM_TIMER: return 32'h0000_FFFF;
-      default: return 32'hFFFF_FFFF;
+      PRM_PERIOD, PRM_TIMER, PRM_VLIMIT, PRM_VDC_MIN: return 32'h0000_FFFF;
+      PRM_OFFSET0, PRM_OFFSET0 + 1, PRM_OFFSET0 + 2, PRM_OFFSET0 + 3: return 32'h01FF_FFFF;
+      PRM_GAIN0, PRM_GAIN0 + 1, PRM_GAIN0 + 2, PRM_GAIN0 + 3: return 32'h3F03_FFFF;
+      PRM_KP_D, PRM_KI_D, PRM_KP_Q, PRM_KI_Q, PRM_KB: return 32'h3F03_FFFF;
+      PRM_R, PRM_LD, PRM_LQ, PRM_PSI, PRM_TS, PRM_WSCALE: return 32'h3F03_FFFF;
+      default: return 32'h0000_0000;
     endcase
   endfunction
 
