@@ -1,3 +1,6 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+
 TOP := sid_foc_top
 RTL_F := rtl/sid_foc.f
 SVA_F := rtl/sid_foc_sva.f
@@ -34,7 +37,7 @@ elab:
 synth:
 	@mkdir -p $(SYNTH_DIR)
 	$(SYNTH_CMD) >$(SYNTH_DIR)/synth.log 2>&1 || { tail -n 30 $(SYNTH_DIR)/synth.log; exit 1; }
-	@tail -n 1 $(SYNTH_DIR)/synth.log
+	@grep '^synth:' $(SYNTH_DIR)/synth.log
 
 clean:
 	rm -rf $(BUILD)
@@ -42,3 +45,17 @@ clean:
 .PHONY: mutants
 mutants:
 	python3 dv/mutants/run.py --jobs $(JOBS) $(if $(UNITS),--units $(UNITS))
+
+FORMAL_DIR := $(BUILD)/formal
+FORMAL_RUNS := sched-safety sched-progress cordic-order cordic-bound prot-gates pm-enables
+FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_RUNS))
+
+.PHONY: formal $(FORMAL_TARGETS)
+formal: $(FORMAL_TARGETS)
+
+# sby exits non-zero on a failed, undecided or timed-out proof
+$(FORMAL_TARGETS): formal-%:
+	@mkdir -p $(FORMAL_DIR)
+	TMPDIR=/tmp sby -f formal/sid_$(word 1,$(subst -, ,$*)).sby -d $(FORMAL_DIR)/$* $(word 2,$(subst -, ,$*)) \
+		>$(FORMAL_DIR)/$*.log 2>&1 || { tail -n 20 $(FORMAL_DIR)/$*.log; exit 1; }
+	@grep -E 'DONE|summary: (engine|Elapsed clock)' $(FORMAL_DIR)/$*.log

@@ -24,8 +24,10 @@ def read_list(path):
         name, flist, top = fields[:3]
         extra = fields[3:]
         c_files = [word for word in extra if word.endswith(".c")]
-        plusargs = [word for word in extra if not word.endswith(".c")]
-        tests.append(dict(name=name, flist=flist, top=top, c_files=c_files, plusargs=plusargs))
+        random_init = [word.split("=", 1)[1] for word in extra if word.startswith("@random_init=")]
+        plusargs = [word for word in extra if not word.endswith(".c") and not word.startswith("@")]
+        tests.append(dict(name=name, flist=flist, top=top, c_files=c_files, plusargs=plusargs,
+                          random_init=random_init[0] if random_init else ""))
     return tests
 
 
@@ -56,6 +58,13 @@ def run_sim(test, build, template, seed, timeout):
         cfiles=" ".join(test["c_files"]),
         args=" ".join(test["plusargs"]),
     )
+    if test["random_init"]:
+        random_template = os.environ.get("SIM_RANDOM_INIT_TEMPLATE")
+        if not random_template:
+            log = build / f"sim_{test['name']}.log"
+            log.write_text("SIM_RANDOM_INIT_TEMPLATE is not set\n")
+            return False, log
+        command += " " + random_template.format(seed=seed, module=test["random_init"])
     log = build / f"sim_{test['name']}.log"
     try:
         result = subprocess.run(shlex.split(command), cwd=ROOT, capture_output=True, text=True,

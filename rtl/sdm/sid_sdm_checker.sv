@@ -40,16 +40,19 @@ module sid_sdm_checker
   localparam logic [DIV_W-1:0] RISE_COUNT = DIV_W'(1);
   localparam sid_comp_t COMP_SPAN = sid_comp_t'((COMP_OSR_MAX ** 3) / 2);
 
-  logic event_seen_q;
+  logic [1:0] events_open_q;
 
-  // an event waits for its valid
+  // events still waiting for their valid; a later event can arrive before the
+  // valid of an earlier one, so one flag is not enough
   always_ff @(posedge clk_i) begin
     if (!rst_ni || !run_i) begin
-      event_seen_q <= 1'b0;
-    end else if (sample_event_i) begin
-      event_seen_q <= 1'b1;
-    end else if (sample_valid_i) begin
-      event_seen_q <= 1'b0;
+      events_open_q <= '0;
+    end else if (sample_event_i && !sample_valid_i) begin
+      if (events_open_q != '1) begin
+        events_open_q <= events_open_q + 1'b1;
+      end
+    end else if (!sample_event_i && sample_valid_i && events_open_q != '0) begin
+      events_open_q <= events_open_q - 1'b1;
     end
   end
 
@@ -101,7 +104,7 @@ module sid_sdm_checker
 
   // valid only after an event
   a_valid_after_event :
-  assert property (sample_valid_i |-> event_seen_q);
+  assert property (sample_valid_i |-> events_open_q != '0);
   a_valid_pulse :
   assert property (sample_valid_i |=> !sample_valid_i);
   a_comp_valid_pulse :

@@ -35,6 +35,162 @@ module sid_foc_top
     output logic [NUM_IRQ-1:0] irq_o
 );
 
-  // units are added here as they land
+  sid_cfg_if cfg ();
+  sid_sample_if sample ();
+  sid_comp_if comp ();
+  sid_event_if events ();
+  sid_angle_if angle ();
+  sid_job_if job ();
+  sid_vref_if vref ();
+  sid_switch_if sw ();
+  sid_gate_if gate ();
+  sid_trip_if trip ();
+  sid_fault_if fault ();
+  sid_record_if rec ();
+  sid_pm_if pm ();
+
+  logic clk_dp;
+  logic clk_cordic;
+  logic [NUM_AXES-1:0] clk_axis;
+  logic clk_cap;
+
+  // host
+  sid_host u_host (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .presetn_i(presetn_i),
+      .paddr_i(paddr_i),
+      .psel_i(psel_i),
+      .penable_i(penable_i),
+      .pwrite_i(pwrite_i),
+      .pwdata_i(pwdata_i),
+      .pstrb_i(pstrb_i),
+      .pprot_i(pprot_i),
+      .prdata_o(prdata_o),
+      .pready_o(pready_o),
+      .pslverr_o(pslverr_o),
+      .irq_o(irq_o),
+      .cfg(cfg)
+  );
+
+  // power manager and clock gates
+  sid_pm u_pm (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .presetn_i(presetn_i),
+      .cfg(cfg),
+      .pm(pm),
+      .angle(angle),
+      .clk_dp_o(clk_dp),
+      .clk_cordic_o(clk_cordic),
+      .clk_axis_o(clk_axis),
+      .clk_cap_o(clk_cap)
+  );
+
+  // sigma-delta bank
+  sid_sdm_bank u_sdm (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .clk_axis_i(clk_axis),
+      .sd_clk_o(sd_clk_o),
+      .sd_clk_ret_i(sd_clk_ret_i),
+      .sd_data_i(sd_data_i),
+      .cfg(cfg),
+      .pm(pm),
+      .events(events),
+      .sample(sample),
+      .comp(comp),
+      .fault(fault)
+  );
+
+  // angle and speed
+  sid_angle u_angle (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .enc_a_i(enc_a_i),
+      .enc_b_i(enc_b_i),
+      .enc_z_i(enc_z_i),
+      .hall_i(hall_i),
+      .cfg(cfg),
+      .events(events),
+      .angle(angle),
+      .fault(fault)
+  );
+
+  sid_cordic u_cordic (
+      .clk_i(clk_cordic),
+      .rst_ni(rst_ni),
+      .pm(pm),
+      .angle(angle)
+  );
+
+  // loop scheduler and datapath
+  sid_sched u_sched (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .cfg(cfg),
+      .pm(pm),
+      .events(events),
+      .sample(sample),
+      .angle(angle),
+      .job(job),
+      .vref(vref),
+      .trip(trip),
+      .fault(fault)
+  );
+
+  sid_dp u_dp (
+      .clk_i(clk_dp),
+      .rst_ni(rst_ni),
+      .cfg(cfg),
+      .pm(pm),
+      .job(job),
+      .vref(vref),
+      .sw(sw),
+      .rec(rec)
+  );
+
+  // modulators
+  for (genvar axis_index = 0; axis_index < NUM_AXES; axis_index++) begin : g_pwm
+    sid_pwm #(
+        .AXIS(axis_index)
+    ) u_pwm (
+        .clk_i(clk_i),
+        .clk_axis_i(clk_axis[axis_index]),
+        .rst_ni(rst_ni),
+        .cfg(cfg),
+        .events(events),
+        .vref(vref),
+        .comp(comp),
+        .sw(sw),
+        .trip(trip),
+        .gate(gate),
+        .pm(pm)
+    );
+  end
+
+  // protection and gate stage
+  sid_prot u_prot (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .drv_fault_ni(drv_fault_ni),
+      .gate_o(gate_o),
+      .cfg(cfg),
+      .comp(comp),
+      .fault(fault),
+      .gate(gate),
+      .trip(trip),
+      .pm(pm)
+  );
+
+  // The hysteresis path and the capture buffer are not part of the block yet. Their outputs are
+  // held inactive here so that the compare laws and the host see a quiet source.
+  for (genvar axis_index = 0; axis_index < NUM_AXES; axis_index++) begin : g_no_hyst
+    assign sw.valid[axis_index] = 1'b0;
+    assign sw.state[axis_index] = '0;
+  end
+  assign cfg.cap_status = '0;
+  assign cfg.evt_cap_triggered = 1'b0;
+  assign pm.cap_busy = 1'b0;
 
 endmodule

@@ -1,0 +1,7 @@
+-f rtl/sdm/sid_sdm_sva.f
+-f rtl/angle/sid_angle_sva.f
+-f rtl/sched/sid_sched_sva.f
+-f rtl/dp/sid_dp_sva.f
+-f rtl/pwm/sid_pwm_sva.f
+-f rtl/prot/sid_prot_sva.f
+-f rtl/pm/sid_pm_sva.f
