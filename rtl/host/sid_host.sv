@@ -50,6 +50,10 @@ module sid_host
   logic is_shadow;
   logic access;
   logic error;
+  logic unmapped_q;
+  logic refused_q;
+  logic shadow_q;
+  logic core_q;
   logic write_en;
 
   // global registers
@@ -157,12 +161,22 @@ module sid_host
     end
   end
 
+  // decode captured with the read data, so the response is a few gates after a register
+  always_ff @(posedge clk_i) begin
+    if (psel_i && (!penable_i || !presetn_i)) begin
+      unmapped_q <= !mapped;
+      refused_q <= pwrite_i && read_only;
+      shadow_q <= pwrite_i && is_shadow;
+      core_q <= needs_core;
+    end
+  end
+
   // transfer outcome in the access phase
   assign access = psel_i & penable_i & presetn_i;
-  assign error = !mapped
-               || (pwrite_i && read_only)
-               || (pwrite_i && is_shadow && ax_pending[axis])
-               || (needs_core && !rst_ni);
+  assign error = unmapped_q
+               || refused_q
+               || (shadow_q && ax_pending[axis])
+               || (core_q && !rst_ni);
   assign write_en = access & pwrite_i & !error;
 
   assign pready_o = presetn_i;
