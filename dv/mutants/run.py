@@ -12,6 +12,7 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = pathlib.Path(__file__).resolve().parent / "mutants.tsv"
 WAIVED = pathlib.Path(__file__).resolve().parent / "waived.txt"
+EQUIVALENT = pathlib.Path(__file__).resolve().parent / "equivalent.txt"
 
 
 def run_one(row, build, timeout):
@@ -30,7 +31,11 @@ def run_one(row, build, timeout):
     lines = target.read_text().splitlines(keepends=True)
     index = int(number) - 1
     if index >= len(lines) or lines[index].strip() != old:
-        return ident, "line gone", ""
+        # the file has moved on: take the line by its text when it is unique
+        matches = [i for i, line in enumerate(lines) if line.strip() == old]
+        if len(matches) != 1:
+            return ident, "line gone", ""
+        index = matches[0]
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + new + "\n"
     target.write_text("".join(lines))
@@ -63,6 +68,10 @@ def main():
     if WAIVED.exists():
         waived = {line.split()[0] for line in WAIVED.read_text().splitlines()
                   if line.strip() and not line.startswith("#")}
+    for listed in (EQUIVALENT,):
+        if listed.exists():
+            waived |= {line.split()[0] for line in listed.read_text().splitlines()
+                       if line.strip() and not line.startswith("#")}
     build = ROOT / options.build
     build.mkdir(parents=True, exist_ok=True)
     killed = failed = 0
@@ -74,7 +83,7 @@ def main():
                 killed += 1
             elif ident in waived and state == "survived":
                 killed += 1
-                note = " (waived, see waived.txt)"
+                note = " (waived or proved equivalent, see waived.txt and equivalent.txt)"
             else:
                 failed += 1
             print(f"{ident} {state}{note} {detail}")

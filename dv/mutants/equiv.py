@@ -1,0 +1,72 @@
+#!/usr/bin/env python3
+"""Prove the mutants listed in equivalent.txt equal to the RTL with eqy."""
+
+import pathlib
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+HERE = pathlib.Path(__file__).resolve().parent
+BUILD = ROOT / "build" / "mutants_equiv"
+
+CONFIG = """[gold]
+read_slang --allow-toplevel-iface-ports -f {root}/rtl/common/sid_common.f --top {top} {gold_files}
+prep -top {top}
+memory_map
+opt_clean
+
+[gate]
+read_slang --allow-toplevel-iface-ports -f {root}/rtl/common/sid_common.f --top {top} {gate_files}
+prep -top {top}
+memory_map
+opt_clean
+
+[strategy sat]
+use sat
+depth 2
+"""
+
+
+def main():
+    rows = {line.split("\t")[0]: line.split("\t")
+            for line in (HERE / "mutants.tsv").read_text().splitlines()[1:] if line.strip()}
+    failed = 0
+    for line in (HERE / "equivalent.txt").read_text().splitlines():
+        if not line.strip() or line.startswith("#"):
+            continue
+        ident, top, flist = line.split()[:3]
+        _, _, _, name, number, old, new, _ = rows[ident]
+        work = BUILD / ident
+        shutil.rmtree(work, ignore_errors=True)
+        (work / "gate").mkdir(parents=True)
+        files = [entry.strip() for entry in (ROOT / flist).read_text().splitlines()
+                 if entry.strip()]
+        gate_files = []
+        for entry in files:
+            target = work / "gate" / pathlib.Path(entry).name
+            text = (ROOT / entry).read_text().splitlines(keepends=True)
+            if entry == name:
+                matches = [i for i, line in enumerate(text) if line.strip() == old]
+                if len(matches) != 1:
+                    sys.exit(f"{ident}: the line of {name} is gone")
+                index = matches[0]
+                indent = text[index][: len(text[index]) - len(text[index].lstrip())]
+                text[index] = indent + new + "\n"
+            target.write_text("".join(text))
+            gate_files.append(str(target))
+        config = work / "proof.eqy"
+        config.write_text(CONFIG.format(
+            root=ROOT, top=top, gold_files=" ".join(str(ROOT / entry) for entry in files),
+            gate_files=" ".join(gate_files)))
+        result = subprocess.run(["eqy", "-j", "4", "-f", str(config), "-d", str(work / "out")],
+                                cwd=work, capture_output=True, text=True)
+        proved = result.returncode == 0 and "DONE (PASS" in result.stdout
+        print(f"{ident} {'proved equivalent' if proved else 'NOT proved'}")
+        failed += 0 if proved else 1
+    print(f"{0 if failed else 1} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
