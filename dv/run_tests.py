@@ -169,11 +169,11 @@ def main():
         if key in known:
             expected += 1
             state = "PASS (listed as known failure)" if ok else "KNOWN FAILURE"
-            print(f"{state:32s} {key}  [{known[key]}]  {log.relative_to(ROOT)}")
+            print(f"{state:32s} {key}  [{known[key]}]  {log}")
             if ok:
                 passed += 1
             continue
-        print(f"{'PASS' if ok else 'FAIL':32s} {key}  {log.relative_to(ROOT)}")
+        print(f"{'PASS' if ok else 'FAIL':32s} {key}  {log}")
         if ok:
             passed += 1
         else:

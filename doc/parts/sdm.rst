@@ -104,10 +104,11 @@ Bit capture
 -----------
 
 Each channel has a capture delay S, taken from its DELAY field, together with D, in the last cycle of
-every modulator period and during reset, and clamped to D - 1. In the cycle t with K = S the channel
-captures the output of its two-flop synchronizer, which is ``sd_data_i[i]`` sampled at the end of cycle
-t - 2. This is the bit b(p) of modulator period p (the period that starts with tick T(p)). It enters
-both filters at the next tick, T(p + 1).
+every modulator period and during reset. S is clamped to D - 1 of the new D taken in the same cycle, so
+a smaller divider never leaves a delay that the counter does not reach. In the cycle t with K = S the
+channel captures the output of its two-flop synchronizer, which is ``sd_data_i[i]`` sampled at the end
+of cycle t - 2. This is the bit b(p) of modulator period p (the period that starts with tick T(p)). It
+enters both filters at the next tick, T(p + 1).
 
 If the modulator changes its output just after the clock edge at which ``sd_clk_o`` rises (the edge
 that ends T(p)), a delay S of 3 or more captures that new bit in period p, and S - 3 cycles are left for
@@ -183,8 +184,11 @@ lock loss, with these effects:
 
 A forced decimation at its boundary sets LOSS_RUN to zero. The first forced decimation after the axis's
 start strobe only aligns the counter: off its boundary it restarts the counter like a lock loss, but
-raises no event and counts no loss. ``fault.lock_fault[n]`` is high while LOSS_RUN is at least
-LOCK_LIMIT and LOCK_LIMIT is not zero. It is updated in the cycle after the strobe.
+raises no event and counts no loss. LOSS_RUN is zero while the axis is stopped.
+
+``fault.lock_fault[n]`` is a register. It is high in cycle t + 1 when in cycle t the axis runs,
+LOCK_LIMIT is not zero and LOSS_RUN (after the update of cycle t) is at least LOCK_LIMIT. A change of
+LOCK_LIMIT therefore acts from the next cycle and does not wait for a strobe.
 
 Lock holds when the interval between sample events is a whole number of R x D clock cycles, because every
 event then finds the same position within the modulator period and the same count. Event intervals are
@@ -257,9 +261,13 @@ Sample interface
 
 For a forced decimation at strobe T, ``sample.valid[n]`` is high in cycle T + 7. In that cycle
 ``data[n][c]`` and ``settled[n][c]`` hold the decimation's result, and they keep it until the next valid.
-``data`` reads zero while the channel is inactive, and from a clear of its filter until the next valid.
-``settled`` of a channel that stops being active goes low in the next cycle. The latency from a sample
-event in cycle t is T - t + 7 cycles, T - t being 0 to D - 1.
+A channel that was not active at strobe T reads data 0 at that valid. ``settled`` of a channel that
+stops being active goes low in the next cycle. The latency from a sample event in cycle t is T - t + 7
+cycles, T - t being 0 to D - 1.
+
+``data[n][c]`` reads zero while the channel is inactive. When the channel becomes active again (after a
+channel disable, an axis stop, park or core reset) it reads zero from its first active cycle until the
+next valid of its axis, so a value from before the stop is never shown. SDM_DATA follows ``data``.
 
 ``sample.fault[n][c]`` is the live level stuck[c] or clk_missing[n] of the axis.
 
@@ -287,19 +295,26 @@ there. A clear strobe of a channel clears both of its filters.
 For a comparator decimation at strobe T, the comparator outputs are registered at the end of cycle
 T + 6 and seen in cycle T + 7:
 
-* ``value[n][c]``: the filter output, held until the next comparator decimation; it reads zero while the
-  channel is inactive and from a clear until the next comparator decimation;
+* ``value[n][c]``: the filter output, held until the next comparator decimation, or 0 for a channel that
+  was not active at strobe T;
 * ``over_high[n][c]``: value > HIGH of the channel; ``under_low[n][c]``: value < LOW;
 * ``current_pos[n][k]``: value > DEADBAND; ``current_neg[n][k]``: value < -DEADBAND, for the phase
   channels k = 0 to 2;
 * ``valid[n]``: high for that cycle when, at strobe T, at least one channel was active and every
-  active channel was ready.
+  active channel was ready. Activity and readiness are those of strobe T; a channel that starts or stops
+  between T and T + 7 does not change ``valid``.
 
 A channel is ready at a comparator decimation when at least N x Rc samples have entered its comparator
 filter since its last comparator clear, counting the sample of this strobe. The flags and signs of a
 channel that is not ready are written low, so a restart or a change of the comparator setting never
 raises a spurious flag. Between decimations the flags hold. In the cycle after a channel stops being
 active, and in the cycle after a comparator restart, its flags and signs are low.
+
+``value[n][c]`` reads zero while the channel is inactive. It also reads zero from the channel's first
+active cycle after a stop, and from the cycle after a comparator restart (a restart at strobe T gives
+zero in cycle T + 1, together with the flags), until the next comparator output. The value is not held
+across a restart, because the old setting's full scale (Rc^N) differs from the new one. SDM_COMP
+follows ``value``.
 
 The flags are registered in the same clock edge as the value they are computed from, so a flag rises in
 the same cycle as the value that crosses its threshold.
@@ -381,9 +396,16 @@ The divider is global, in REG_SDM_DIV [5:0], and clamped to 16..40 (25 to 10 MHz
 Status words
 ------------
 
-Each axis has these STATUS words. Unlisted bits and words 3 and 12 to 15 read zero. After core reset
-SDM_SETTING reads OSR 16, comparator order 1, comparator OSR 8 and the divider, and every other bit
-reads zero.
+Each axis has these STATUS words. Unlisted bits and words 3 and 12 to 15 read zero.
+
+From the cycle after the first clock edge of a core reset, SDM_SETTING reads OSR 16, comparator order 1,
+comparator OSR 8 and the divider, and every other bit reads zero. After the reset each bit stays zero
+until its own condition sets it: LOCKED until the first forced decimation at its boundary, SETTLED
+until the first valid with the channel settled, READY until the first comparator decimation at which
+the channel is ready (N x Rc samples after the start strobe, whether or not sample events arrive), and
+LOSS_RUN and LOSSES until the first lock loss. RUNNING, ACTIVE, STUCK and CLK_MISSING follow the
+enables and the fault detectors, and the host clears every axis enable in a core reset. Before the first
+sample event of an axis, LOCKED, SETTLED, LOCK_FAULT and LOSS_RUN therefore read zero.
 
 .. list-table::
    :header-rows: 1
@@ -415,7 +437,8 @@ reads zero.
    * -
      -
      - [17]
-     - LOCKED, the last forced decimation was at its boundary (cleared while the axis is stopped)
+     - LOCKED, the last forced decimation was at its boundary (0 after core reset, cleared while the
+       axis is stopped)
    * -
      -
      - [18]
@@ -490,7 +513,8 @@ raises no lock fault for it.
        the R in use. The output of that decimation still uses the old R. The channels restart their
        settling count there, and the next event restarts the counter unless it is at the new boundary.
    * - comparator order or OSR
-     - comparator restart at the next strobe; flags stay low until the channels are ready again
+     - comparator restart at the next strobe. The values read zero until the next comparator
+       decimation, and the flags stay low until the channels are ready again
    * - thresholds, dead band
      - used from the next comparator output
    * - limits
@@ -498,7 +522,8 @@ raises no lock fault for it.
    * - carrier period or sample mode
      - seen as a change of the event interval; the next event normally restarts the counter
    * - channel enable
-     - the channel starts at the first strobe at which it is active, with a clear strobe. It stops at
+     - the channel starts at the first strobe at which it is active, with a clear strobe. Its data and
+       comparator value read zero from its first active cycle until its first output. It stops at
        once, and its pin finishes the current pulse and stays low from the next low phase.
    * - axis enable, park
      - the axis stops at once; when it runs again, its start strobe clears every filter

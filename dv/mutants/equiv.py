@@ -7,6 +7,8 @@ import subprocess
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
+# a mutated line that moved by at most this many lines is still the same line
+MOVE_LIMIT = 40
 HERE = pathlib.Path(__file__).resolve().parent
 BUILD = ROOT / "build" / "mutants_equiv"
 
@@ -47,10 +49,12 @@ def main():
             target = work / "gate" / pathlib.Path(entry).name
             text = (ROOT / entry).read_text().splitlines(keepends=True)
             if entry == name:
+                index = int(number) - 1
                 matches = [i for i, line in enumerate(text) if line.strip() == old]
-                if len(matches) != 1:
+                matches = [i for i in matches if abs(i - index) <= MOVE_LIMIT]
+                if not matches:
                     sys.exit(f"{ident}: the line of {name} is gone")
-                index = matches[0]
+                index = min(matches, key=lambda i: abs(i - index))
                 indent = text[index][: len(text[index]) - len(text[index].lstrip())]
                 text[index] = indent + new + "\n"
             target.write_text("".join(text))

@@ -10,6 +10,8 @@ import subprocess
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
+# a mutated line that moved by at most this many lines is still the same line
+MOVE_LIMIT = 40
 TABLE = pathlib.Path(__file__).resolve().parent / "mutants.tsv"
 WAIVED = pathlib.Path(__file__).resolve().parent / "waived.txt"
 EQUIVALENT = pathlib.Path(__file__).resolve().parent / "equivalent.txt"
@@ -33,9 +35,10 @@ def run_one(row, build, timeout):
     if index >= len(lines) or lines[index].strip() != old:
         # the file has moved on: take the line by its text when it is unique
         matches = [i for i, line in enumerate(lines) if line.strip() == old]
-        if len(matches) != 1:
+        matches = [i for i in matches if abs(i - index) <= MOVE_LIMIT]
+        if not matches:
             return ident, "line gone", ""
-        index = matches[0]
+        index = min(matches, key=lambda i: abs(i - index))
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + new + "\n"
     target.write_text("".join(lines))
@@ -44,11 +47,12 @@ def run_one(row, build, timeout):
     result = subprocess.run(command, cwd=copy, capture_output=True, text=True)
     logs = list((copy / "build/mut").glob("sim_*.log"))
     text = "".join(log.read_text() for log in logs)
-    if "TEST FAILED" in text or ("TEST PASSED" not in text and "Error" in text
-                                 and "elaborat" not in text.lower()):
-        return ident, "killed", ""
     if result.returncode == 0 and "TEST PASSED" in text:
         return ident, "survived", ""
+    # a kill needs a simulation that ran: a build error or a time-out is no kill
+    ran = any(mark in text for mark in ("TEST PASSED", "TEST FAILED", "ssert", "watchdog"))
+    if ran and "timed out after" not in text:
+        return ident, "killed", ""
     return ident, "no result", text[-400:]
 
 

@@ -83,6 +83,8 @@ module sid_sdm_axis
   logic [OSR_W-1:0] osr;
   logic [CH_PER_AXIS-1:0] comp_ready;
   logic [CH_PER_AXIS-1:0] comp_flush;
+  logic [CH_PER_AXIS-1:0] data_fresh;
+  logic [CH_PER_AXIS-1:0] comp_fresh;
   logic [CH_PER_AXIS-1:0] settled;
   logic locked;
   logic lock_fault;
@@ -175,6 +177,8 @@ module sid_sdm_axis
       .osr_o(osr),
       .comp_ready_o(comp_ready),
       .comp_flush_o(comp_flush),
+      .data_fresh_o(data_fresh),
+      .comp_fresh_o(comp_fresh),
       .settled_o(settled),
       .sample_valid_o(sample_valid_o),
       .comp_valid_o(comp_valid_o),
@@ -227,8 +231,9 @@ module sid_sdm_axis
         .value_next_o(comp_next[c])
     );
 
-    assign sample_data_o[c] = sid_sample_t'(active[c] ? data_value[c] : '0);
-    assign comp_value_o[c]  = sid_comp_t'(active[c] ? comp_value[c] : '0);
+    // no value from before a stop, a channel clear or a comparator restart is shown
+    assign sample_data_o[c] = sid_sample_t'(active[c] && data_fresh[c] ? data_value[c] : '0);
+    assign comp_value_o[c]  = sid_comp_t'(active[c] && comp_fresh[c] ? comp_value[c] : '0);
   end
 
   // threshold flags and current signs, registered on the ungated clock

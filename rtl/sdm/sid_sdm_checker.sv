@@ -113,8 +113,16 @@ module sid_sdm_checker
   assert property (lock_lost_i |=> !lock_lost_i);
   a_lost_unlocked :
   assert property (lock_lost_i |-> !locked_i);
+  a_locked_after_event :
+  assert property ($rose(locked_i) |-> events_open_q != '0);
   a_stopped_quiet :
   assert property (!run_i |=> !sample_valid_i && !comp_valid_i && !locked_i);
+
+  // reset state, before any strobe
+  a_reset_status :
+  assert property ($past(!rst_ni) |-> !locked_i && settled_i == '0 && ready_i == '0);
+  a_reset_quiet :
+  assert property ($past(!rst_ni) |-> !sample_valid_i && !comp_valid_i);
 
   // faults need an active channel
   a_stuck_active :

@@ -41,6 +41,10 @@ module sid_sdm_control
     output logic [CH_PER_AXIS-1:0] comp_ready_o,
     output logic [CH_PER_AXIS-1:0] comp_flush_o,
 
+    // fresh output flags
+    output logic [CH_PER_AXIS-1:0] data_fresh_o,
+    output logic [CH_PER_AXIS-1:0] comp_fresh_o,
+
     // results
     output logic [CH_PER_AXIS-1:0] settled_o,
     output logic sample_valid_o,
@@ -117,6 +121,7 @@ module sid_sdm_control
   logic [CH_PER_AXIS-1:0] bits_q;
   logic [CH_PER_AXIS-1:0] clear_q;
   logic [CH_PER_AXIS-1:0] comp_clear_q;
+  logic [CH_PER_AXIS-1:0] active_dec_q;
   logic decimate_q;
   logic forced_q;
   logic [CH_PER_AXIS-1:0] settled_dec_q;
@@ -128,6 +133,8 @@ module sid_sdm_control
   logic sample_valid_q;
   logic [CH_PER_AXIS-1:0] settled_q;
   logic comp_valid_q;
+  logic [CH_PER_AXIS-1:0] data_fresh_q;
+  logic [CH_PER_AXIS-1:0] comp_fresh_q;
 
   always_comb begin
     osr_cfg = osr_i;
@@ -353,6 +360,7 @@ module sid_sdm_control
       bits_q <= '0;
       clear_q <= '0;
       comp_clear_q <= '0;
+      active_dec_q <= '0;
       decimate_q <= 1'b0;
       forced_q <= 1'b0;
       settled_dec_q <= '0;
@@ -363,6 +371,7 @@ module sid_sdm_control
       bits_q <= bits_i;
       clear_q <= start ? '1 : clear_ch;
       comp_clear_q <= comp_restart ? '1 : clear_ch;
+      active_dec_q <= active_i;
       decimate_q <= decimate;
       forced_q <= forced;
       settled_dec_q <= settled_now;
@@ -378,6 +387,8 @@ module sid_sdm_control
       sample_valid_q <= 1'b0;
       settled_q <= '0;
       comp_valid_q <= 1'b0;
+      data_fresh_q <= '0;
+      comp_fresh_q <= '0;
     end else begin
       sample_valid_q <= write_o;
       comp_valid_q   <= comp_comb3_o && comp_valid_dec_q;
@@ -386,6 +397,20 @@ module sid_sdm_control
           settled_q[c] <= 1'b0;
         end else if (write_o) begin
           settled_q[c] <= settled_dec_q[c];
+        end
+      end
+
+      // a result counts only when its channel was active at the strobe
+      for (int c = 0; c < CH_PER_AXIS; c++) begin
+        if (!active_i[c]) begin
+          data_fresh_q[c] <= 1'b0;
+        end else if (write_o) begin
+          data_fresh_q[c] <= active_dec_q[c];
+        end
+        if (!active_i[c] || comp_flush_o[c]) begin
+          comp_fresh_q[c] <= 1'b0;
+        end else if (comp_comb3_o) begin
+          comp_fresh_q[c] <= active_dec_q[c];
         end
       end
     end
@@ -412,6 +437,8 @@ module sid_sdm_control
 
   assign comp_ready_o = comp_ready_q;
   assign comp_flush_o = comp_restart ? '1 : clear_ch;
+  assign data_fresh_o = data_fresh_q;
+  assign comp_fresh_o = comp_fresh_q;
 
   assign settled_o = settled_q;
   assign sample_valid_o = sample_valid_q;
