@@ -59,7 +59,6 @@ module sid_angle_axis
   localparam int MAG_W = OMEGA_W - 1;
   localparam int EDGES_W = 6;
   localparam int MAX_WINDOW = 5;
-  localparam int CHECK_W = CPR_W + 1;
   localparam int COUNTER_W = 16;
   localparam logic [2:0] STARTUP_LOAD = 3'd2;
   localparam logic [2:0] STARTUP_DONE = 3'd4;
@@ -293,6 +292,57 @@ module sid_angle_axis
   logic reverse_q;
   logic [CPR_W-1:0] position_count;
   logic [EINC_W-1:0] angle_count;
+  logic [EINC_W-1:0] angle_up;
+  logic [EINC_W-1:0] angle_down;
+  logic [EINC_W-1:0] angle_wrap;
+  logic [CPR_W-1:0] position_up;
+  logic [CPR_W-1:0] position_down;
+
+  // the candidates do not wait for the decoder
+  sid_angle_adder #(
+      .WIDTH(CPR_W)
+  ) u_position_up (
+      .a_i(position_q),
+      .b_i('0),
+      .carry_i(1'b1),
+      .sum_o(position_up)
+  );
+
+  sid_angle_adder #(
+      .WIDTH(CPR_W)
+  ) u_position_down (
+      .a_i(position_q),
+      .b_i('1),
+      .carry_i(1'b0),
+      .sum_o(position_down)
+  );
+
+  sid_angle_adder #(
+      .WIDTH(EINC_W)
+  ) u_angle_up (
+      .a_i(angle_q),
+      .b_i(einc_q),
+      .carry_i(1'b0),
+      .sum_o(angle_up)
+  );
+
+  sid_angle_adder #(
+      .WIDTH(EINC_W)
+  ) u_angle_down (
+      .a_i(angle_q),
+      .b_i(~einc_q),
+      .carry_i(1'b1),
+      .sum_o(angle_down)
+  );
+
+  sid_angle_adder #(
+      .WIDTH(EINC_W)
+  ) u_angle_wrap (
+      .a_i('0),
+      .b_i(~einc_q),
+      .carry_i(1'b1),
+      .sum_o(angle_wrap)
+  );
 
   always_comb begin
     position_count = position_q;
@@ -307,16 +357,16 @@ module sid_angle_axis
         position_count = '0;
         angle_count = '0;
       end else begin
-        position_count = position_q + 1'b1;
-        angle_count = angle_q + einc_q;
+        position_count = position_up;
+        angle_count = angle_up;
       end
     end else if (count_down) begin
       if (position_q == '0) begin
         position_count = cpr_last_q;
-        angle_count = '0 - einc_q;
+        angle_count = angle_wrap;
       end else begin
-        position_count = position_q - 1'b1;
-        angle_count = angle_q - einc_q;
+        position_count = position_down;
+        angle_count = angle_down;
       end
     end
   end
@@ -358,6 +408,7 @@ module sid_angle_axis
   logic inflight_cap_q;
   logic flush_q;
   logic speed_accept;
+  logic [EXTRA_W:0] remaining_less;
 
   assign window_log = (window_i > WINDOW_W'(unsigned'(MAX_WINDOW))) ?
       WINDOW_W'(unsigned'(MAX_WINDOW)) : window_i;
@@ -369,6 +420,16 @@ module sid_angle_axis
   assign cap_needed = active && !counted && (remaining_q == '0) && (magnitude_q != '0) &&
       !speed_pending_q && !inflight_q && !stopped_q;
   assign speed_accept = speed_done_i && !flush_q && !stopped_q && active;
+
+  // remaining minus the speed, negative when the top bit is set
+  sid_angle_adder #(
+      .WIDTH(EXTRA_W + 1)
+  ) u_remaining (
+      .a_i({1'b0, remaining_q}),
+      .b_i(~(EXTRA_W + 1)'(magnitude_q)),
+      .carry_i(1'b1),
+      .sum_o(remaining_less)
+  );
 
   // quotient in 2^-56 turn per cycle, omega in 2^-40
   assign magnitude_new = (result_overflow_i || result_i[47]) ? '1 : result_i[46:16];
@@ -406,8 +467,7 @@ module sid_angle_axis
         if (window_active_q && (window_time_q != '1)) begin
           window_time_q <= window_time_q + 1'b1;
         end
-        remaining_q <= (remaining_q > EXTRA_W'(magnitude_q)) ?
-            remaining_q - EXTRA_W'(magnitude_q) : '0;
+        remaining_q <= remaining_less[EXTRA_W] ? '0 : remaining_less[EXTRA_W-1:0];
       end
 
       if (speed_accept) begin
@@ -473,65 +533,31 @@ module sid_angle_axis
   end
 
   // index capture and count check
-  logic index_q;
-  logic index_seen_q;
-  logic [CPR_W-1:0] index_pos_q;
-  logic [CPR_W-1:0] reference_q;
-  logic check1_q;
-  logic check2_q;
-  logic check3_q;
-  logic signed [CHECK_W-1:0] diff1_q;
-  logic signed [CHECK_W-1:0] diff2_q;
-  logic signed [CHECK_W-1:0] diff3_q;
-  logic signed [CHECK_W-1:0] tolerance;
-  logic check_fail;
+  logic index_event;
+  logic index_seen;
+  logic [CPR_W-1:0] index_pos;
+  logic signed [CPR_W:0] deviation;
   logic check_pass;
-  logic signed [CHECK_W-1:0] deviation_q;
+  logic check_fail;
 
-  assign tolerance  = $signed({1'b0, index_tol_i});
-  assign check_fail = check3_q && ((diff3_q > tolerance) || (diff3_q < -tolerance));
-  assign check_pass = check3_q && !check_fail;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      index_q <= 1'b0;
-      index_seen_q <= 1'b0;
-      index_pos_q <= '0;
-      reference_q <= '0;
-      check1_q <= 1'b0;
-      check2_q <= 1'b0;
-      check3_q <= 1'b0;
-      deviation_q <= '0;
-    end else begin
-      index_q  <= index_edge;
-      check1_q <= 1'b0;
-      check2_q <= check1_q && !restart;
-      check3_q <= check2_q && !restart;
-      if (restart) begin
-        index_seen_q <= 1'b0;
-      end else if (index_edge) begin
-        index_pos_q <= position_count;
-        if (!index_seen_q) begin
-          index_seen_q <= 1'b1;
-          reference_q  <= index_reset_i ? '0 : position_count;
-        end else begin
-          check1_q <= 1'b1;
-          diff1_q  <= $signed({1'b0, position_count}) - $signed({1'b0, reference_q});
-        end
-      end
-
-      // fold the difference into -cpr/2 .. cpr/2
-      diff2_q <= (diff1_q < 0) ? diff1_q + $signed({1'b0, cpr_used_q}) : diff1_q;
-      diff3_q <= (diff2_q > $signed(
-          {2'b00, cpr_used_q[CPR_W-1:1]}
-      )) ? diff2_q - $signed(
-          {1'b0, cpr_used_q}
-      ) : diff2_q;
-      if (check3_q) begin
-        deviation_q <= diff3_q;
-      end
-    end
-  end
+  sid_angle_index #(
+      .CPR_W(CPR_W)
+  ) u_index (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .restart_i(restart),
+      .index_edge_i(index_edge),
+      .index_reset_i(index_reset_i),
+      .position_i(position_count),
+      .cpr_i(cpr_used_q),
+      .index_tol_i(index_tol_i),
+      .index_o(index_event),
+      .index_seen_o(index_seen),
+      .index_pos_o(index_pos),
+      .deviation_o(deviation),
+      .check_pass_o(check_pass),
+      .check_fail_o(check_fail)
+  );
 
   // flags and counters
   logic illegal_flag_q;
@@ -576,6 +602,26 @@ module sid_angle_axis
   sid_angle_t sum_q;
   sid_angle_t theta_q;
   sid_omega_t omega_q;
+  logic [EXTRA_W-1:0] term_forward;
+  logic [EXTRA_W-1:0] angle_sum;
+
+  sid_angle_adder #(
+      .WIDTH(EXTRA_W)
+  ) u_term (
+      .a_i(einc_extra),
+      .b_i(~remaining_q),
+      .carry_i(1'b1),
+      .sum_o(term_forward)
+  );
+
+  sid_angle_adder #(
+      .WIDTH(EXTRA_W)
+  ) u_angle_sum (
+      .a_i(base_q),
+      .b_i(term_q),
+      .carry_i(1'b0),
+      .sum_o(angle_sum)
+  );
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -585,9 +631,9 @@ module sid_angle_axis
       theta_q <= '0;
       omega_q <= '0;
     end else begin
-      term_q  <= reverse_q ? remaining_q : einc_extra - remaining_q;
+      term_q  <= reverse_q ? remaining_q : term_forward;
       base_q  <= angle_q[EINC_W-1-:EXTRA_W];
-      sum_q   <= ANGLE_W'((base_q + term_q) >> 8);
+      sum_q   <= ANGLE_W'(angle_sum >> 8);
       theta_q <= sum_q + offset_i;
       omega_q <= reverse_q ? -$signed(OMEGA_W'(magnitude_q)) : $signed(OMEGA_W'(magnitude_q));
     end
@@ -604,11 +650,11 @@ module sid_angle_axis
 
   assign theta_o = theta_q;
   assign omega_o = omega_q;
-  assign index_o = index_q;
+  assign index_o = index_event;
   assign fault_o = illegal_flag_q || count_flag_q || hall_flag_q;
 
   assign status_o[0] = 32'(position_q);
-  assign status_o[1] = 32'(index_pos_q);
+  assign status_o[1] = 32'(index_pos);
   assign status_o[2] = theta_q;
   assign status_o[3] = $unsigned(omega_q);
   assign status_o[4] = {
@@ -621,14 +667,14 @@ module sid_angle_axis
     hall_flag_q,
     count_flag_q,
     illegal_flag_q,
-    index_seen_q,
+    index_seen,
     stopped_q,
     reverse_q,
     cfg_error_q,
     tracking_ready
   };
   assign status_o[5] = {index_errors_q, illegal_count_q};
-  assign status_o[6] = $unsigned(32'(deviation_q));
+  assign status_o[6] = $unsigned(32'(deviation));
   assign status_o[7] = einc_q[EINC_W-1-:32];
 
 endmodule

@@ -32,14 +32,16 @@ module sid_angle_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(req_valid))
   else $error("request valid unknown");
 
-  assert property (@(posedge clk_i) $past(!rst_ni) |-> !req_valid)
+  assert property (@(posedge clk_i) $past(!rst_ni) && rst_ni |-> !req_valid)
   else $error("request in the first cycle after reset");
 
   // one division at a time
   assert property (@(posedge clk_i) disable iff (!rst_ni) div_start |-> !div_busy)
   else $error("divider started while busy");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) div_start |=> div_busy)
+  // The antecedent takes the sampled reset, because disable iff reads the reset after the edge, and a
+  // reset released on the clock edge would otherwise check the start of the last reset cycle.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && div_start |=> div_busy)
   else $error("divider did not start");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) div_done |-> !div_busy)

@@ -26,7 +26,8 @@ module sid_angle_request
   localparam int SUM_W = ANGLE_W + 8;
   localparam int FACTOR_W = CYCLES_W + 2;
   localparam int HIGH_W = SUM_W - HALF_W;
-  localparam int LOW_W = HALF_W + 1 + FACTOR_W;
+  localparam int PART_W = FACTOR_W / 2;
+  localparam int PRODUCT_W = HALF_W + 1 + PART_W + 1;
   localparam int SLOTS = 2 * NUM_AXES;
   localparam int SLOT_W = $clog2(SLOTS);
 
@@ -115,7 +116,9 @@ module sid_angle_request
     end
   end
 
-  // multiply-add, theta + (omega x cycles + 128) / 256; the pin-to-theta latency is added back
+  // Multiply-add, theta + (omega x cycles + 128) / 256, with the pin-to-theta latency added back.
+  // Omega and the cycle factor are cut into halves; the four partial products are formed in one
+  // stage and summed in pairs in the next, with theta and the rounding constant joining the low pair.
   logic stage0_valid_q;
   logic stage1_valid_q;
   logic stage2_valid_q;
@@ -127,12 +130,20 @@ module sid_angle_request
   kind_e stage2_kind_q;
   sid_angle_t stage0_theta_q;
   sid_angle_t stage1_theta_q;
-  sid_angle_t stage2_theta_q;
   sid_omega_t stage0_omega_q;
   logic signed [FACTOR_W-1:0] stage0_factor_q;
-  logic signed [HIGH_W-1:0] high_q;
-  logic signed [LOW_W-1:0] low_q;
-  logic [ANGLE_W-1:0] shift_q;
+  logic signed [PRODUCT_W-1:0] low_low_q;
+  logic signed [PRODUCT_W-1:0] low_high_q;
+  logic [HIGH_W-1:0] high_low_q;
+  logic [HIGH_W-PART_W-1:0] high_high_q;
+  sid_angle_t low_q;
+  logic [HIGH_W-1:0] high_q;
+  logic signed [HALF_W:0] omega_low;
+  logic signed [HALF_W-1:0] omega_high;
+  logic signed [PART_W:0] factor_low;
+  logic signed [PART_W-1:0] factor_high;
+  logic [SUM_W-1:0] low_sum;
+  logic [HIGH_W-1:0] angle_high;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -152,6 +163,14 @@ module sid_angle_request
   assign vertex_cycles = FACTOR_W'(latency_i[issue_axis]) - FACTOR_W'(delay_i[issue_axis]);
   assign out_cycles = FACTOR_W'(advance_i[issue_axis]) + FACTOR_W'(latency_i[issue_axis]);
 
+  // the lower halves are unsigned
+  assign omega_low = $signed({1'b0, stage0_omega_q[HALF_W-1:0]});
+  assign omega_high = stage0_omega_q[OMEGA_W-1:HALF_W];
+  assign factor_low = $signed({1'b0, stage0_factor_q[PART_W-1:0]});
+  assign factor_high = stage0_factor_q[FACTOR_W-1:PART_W];
+
+  assign low_sum = SUM_W'(low_low_q) + (SUM_W'(low_high_q) <<< PART_W) + {stage1_theta_q, 8'd128};
+
   always_ff @(posedge clk_i) begin
     if (issue) begin
       stage0_axis_q <= issue_axis;
@@ -169,18 +188,23 @@ module sid_angle_request
     stage1_axis_q <= stage0_axis_q;
     stage1_kind_q <= stage0_kind_q;
     stage1_theta_q <= stage0_theta_q;
-    high_q <= HIGH_W'(FACTOR_W'($signed(stage0_omega_q[OMEGA_W-1:HALF_W])) * stage0_factor_q);
-    low_q <= LOW_W'($signed(FACTOR_W'({1'b0, stage0_omega_q[HALF_W-1:0]})) * stage0_factor_q);
+    low_low_q <= PRODUCT_W'(omega_low * factor_low);
+    low_high_q <= PRODUCT_W'(omega_low * factor_high);
+    high_low_q <= HIGH_W'(omega_high * factor_low);
+    high_high_q <= (HIGH_W - PART_W)'(omega_high * factor_high);
     stage2_axis_q <= stage1_axis_q;
     stage2_kind_q <= stage1_kind_q;
-    stage2_theta_q <= stage1_theta_q;
-    shift_q <= ANGLE_W'(({high_q, HALF_W'(0)} + $unsigned(SUM_W'(low_q)) + SUM_W'(8'd128)) >> 8);
+    low_q <= ANGLE_W'(low_sum >> 8);
+    high_q <= high_low_q + {high_high_q, PART_W'(0)};
   end
+
+  // the high pair starts above the low byte of low_q, so only the upper bits take an add
+  assign angle_high  = high_q + low_q[ANGLE_W-1:HALF_W-8];
 
   assign write_valid = stage2_valid_q;
   assign write_axis  = stage2_axis_q;
   assign write_kind  = stage2_kind_q;
-  assign write_angle = stage2_theta_q + shift_q;
+  assign write_angle = {angle_high, low_q[HALF_W-9:0]};
 
   // angles in hand and requests waiting
   sid_angle_t vertex_angle_q[NUM_AXES];

@@ -15,6 +15,7 @@ module sid_cordic
   localparam int PROD_W = 2 * OPERAND_W;
   localparam int CORR_STEPS = 6;
   localparam int CORR_STEP_W = $clog2(CORR_STEPS);
+  localparam int PART_W = OPERAND_W / 2;
 
   // gain of sixteen iterations, Q2.32
   localparam logic signed [VEC_W-1:0] GAIN = 34'sd2608131497;
@@ -53,6 +54,52 @@ module sid_cordic
       4'd14: return 32'sh0000_A2FA;
       default: return 32'sh0000_517D;
     endcase
+  endfunction
+
+  // Parallel-prefix add (Kogge-Stone). Synthesis builds a written + as a ripple of full adders,
+  // which is too slow for the 34-bit steps behind the shifter and for the product sums.
+  function automatic logic [PROD_W-1:0] fast_add(input logic [PROD_W-1:0] a,
+                                                 input logic [PROD_W-1:0] b, input logic carry);
+    logic [PROD_W-1:0] propagate;
+    logic [PROD_W-1:0] group_generate;
+    logic [PROD_W-1:0] group_propagate;
+    propagate = a ^ b;
+    group_generate = a & b;
+    group_generate[0] = group_generate[0] | (propagate[0] & carry);
+    group_propagate = propagate;
+    for (int span = 1; span < PROD_W; span = 2 * span) begin
+      for (int bit_index = PROD_W - 1; bit_index >= span; bit_index--) begin
+        group_generate[bit_index] = group_generate[bit_index] |
+            (group_propagate[bit_index] & group_generate[bit_index-span]);
+        group_propagate[bit_index] = group_propagate[bit_index] & group_propagate[bit_index-span];
+      end
+    end
+    return propagate ^ {group_generate[PROD_W-2:0], carry};
+  endfunction
+
+  function automatic logic signed [VEC_W-1:0] vec_add(input logic [VEC_W-1:0] a,
+                                                      input logic [VEC_W-1:0] b, input logic carry);
+    return VEC_W'(fast_add(PROD_W'(a), PROD_W'(b), carry));
+  endfunction
+
+  // three operands to two, sum in the low half
+  function automatic logic [2*PROD_W-1:0] compress(
+      input logic [PROD_W-1:0] x, input logic [PROD_W-1:0] y, input logic [PROD_W-1:0] z);
+    return {((x & y) | (x & z) | (y & z)) << 1, x ^ y ^ z};
+  endfunction
+
+  // residual in turns times two pi, as carry-save shifts and adds of the positive constant
+  function automatic logic signed [OPERAND_W-1:0] radians(input logic signed [OPERAND_W-1:0] value);
+    logic [PROD_W-1:0] sum_bits;
+    logic [PROD_W-1:0] carry_bits;
+    sum_bits   = '0;
+    carry_bits = '0;
+    for (int bit_index = 0; bit_index < OPERAND_W; bit_index++) begin
+      if (TWO_PI[bit_index]) begin
+        {carry_bits, sum_bits} = compress(sum_bits, carry_bits, PROD_W'(value) << bit_index);
+      end
+    end
+    return OPERAND_W'(fast_add(sum_bits, carry_bits, 1'b0) >> 15);
   endfunction
 
   // request queue
@@ -113,6 +160,7 @@ module sid_cordic
   logic signed [VEC_W-1:0] x_q;
   logic signed [VEC_W-1:0] y_q;
   logic signed [ANGLE_W-1:0] z_q;
+  logic signed [ANGLE_W-1:0] arctangent_q;
   tag_t core_tag_q;
 
   logic last_step;
@@ -122,6 +170,7 @@ module sid_cordic
   logic signed [VEC_W-1:0] x_next;
   logic signed [VEC_W-1:0] y_next;
   logic signed [ANGLE_W-1:0] z_next;
+  logic signed [VEC_W-1:0] arctangent_wide;
   logic signed [ANGLE_W-1:0] head_residual;
   logic [1:0] head_quadrant;
 
@@ -132,12 +181,16 @@ module sid_cordic
   assign head_quadrant = head.angle[31:30] + 2'(head.angle[29]);
   assign head_residual = $signed({{2{head.angle[29]}}, head.angle[29:0]});
 
+  // subtraction as the complement plus one
   assign rotate_up = !z_q[ANGLE_W-1];
   assign x_shifted = x_q >>> step_q;
   assign y_shifted = y_q >>> step_q;
-  assign x_next = rotate_up ? x_q - y_shifted : x_q + y_shifted;
-  assign y_next = rotate_up ? y_q + x_shifted : y_q - x_shifted;
-  assign z_next = rotate_up ? z_q - arctangent(step_q) : z_q + arctangent(step_q);
+  assign x_next = vec_add(x_q, rotate_up ? ~y_shifted : y_shifted, rotate_up);
+  assign y_next = vec_add(y_q, rotate_up ? x_shifted : ~x_shifted, !rotate_up);
+  assign arctangent_wide = VEC_W'(arctangent_q);
+  assign z_next = ANGLE_W'(vec_add(
+      VEC_W'(z_q), rotate_up ? ~arctangent_wide : arctangent_wide, rotate_up
+  ));
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -153,53 +206,45 @@ module sid_cordic
     end
   end
 
+  // the arctangent of the next step is looked up a cycle ahead
   always_ff @(posedge clk_i) begin
     if (pop) begin
       x_q <= GAIN;
       y_q <= '0;
       z_q <= head_residual;
+      arctangent_q <= arctangent('0);
       core_tag_q <= '{axis: head.axis, pair: head.pair, quadrant: head_quadrant};
     end else if (core_busy_q) begin
       x_q <= x_next;
       y_q <= y_next;
       z_q <= z_next;
+      arctangent_q <= arctangent(step_q + 1'b1);
     end
   end
 
-  // residual correction on one multiplier
+  // Residual correction. The residual is turned into radians by shifts and adds, then r c and r s
+  // come from one multiplier in two stages: partial products of the halves of the second operand,
+  // then their sum.
   logic corr_valid_q;
   logic [CORR_STEP_W-1:0] corr_step_q;
   tag_t corr_tag_q;
   logic signed [VEC_W-1:0] cos_q;
   logic signed [VEC_W-1:0] sin_q;
   logic signed [OPERAND_W-1:0] residual_q;
-  logic signed [OPERAND_W-1:0] residual_rad_q;
+  logic signed [OPERAND_W-1:0] mult_a_q;
+  logic signed [OPERAND_W-1:0] mult_b_q;
+  logic signed [PART_W+OPERAND_W:0] part_low_q;
+  logic signed [PART_W+OPERAND_W-1:0] part_high_q;
   logic signed [PROD_W-1:0] product_q;
-  logic signed [OPERAND_W-1:0] mult_a;
-  logic signed [OPERAND_W-1:0] mult_b;
-  logic signed [OPERAND_W-1:0] product_rad;
-  logic signed [TRIG_W-1:0] sin_round;
-  logic signed [TRIG_W-1:0] cos_round;
+  logic signed [PART_W:0] mult_b_low;
+  logic signed [PART_W-1:0] mult_b_high;
+  logic signed [VEC_W-1:0] product_term;
+  logic corr_last;
 
-  assign product_rad = $signed(product_q[OPERAND_W+14:15]);
-  assign sin_round   = TRIG_W'((sin_q + VEC_W'(2)) >>> 2);
-  assign cos_round   = TRIG_W'((cos_q + VEC_W'(2)) >>> 2);
-
-  always_comb begin
-    mult_a = residual_q;
-    mult_b = TWO_PI;
-    case (corr_step_q)
-      3'd1: begin
-        mult_a = product_rad;
-        mult_b = OPERAND_W'(cos_q >>> 16);
-      end
-      3'd2: begin
-        mult_a = residual_rad_q;
-        mult_b = OPERAND_W'(sin_q >>> 16);
-      end
-      default: ;
-    endcase
-  end
+  assign mult_b_low = $signed({1'b0, mult_b_q[PART_W-1:0]});
+  assign mult_b_high = mult_b_q[OPERAND_W-1:PART_W];
+  assign product_term = VEC_W'(product_q >>> 15);
+  assign corr_last = corr_valid_q && (corr_step_q == CORR_STEP_W'(unsigned'(CORR_STEPS - 1)));
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -209,13 +254,14 @@ module sid_cordic
       corr_valid_q <= 1'b1;
       corr_step_q  <= '0;
     end else if (corr_valid_q) begin
-      if (corr_step_q == CORR_STEP_W'(unsigned'(CORR_STEPS - 1))) begin
+      if (corr_last) begin
         corr_valid_q <= 1'b0;
       end
       corr_step_q <= corr_step_q + 1'b1;
     end
   end
 
+  // r c is summed in step 2 and r s in step 3
   always_ff @(posedge clk_i) begin
     if (last_step) begin
       cos_q <= x_next;
@@ -223,64 +269,71 @@ module sid_cordic
       residual_q <= OPERAND_W'(z_next);
       corr_tag_q <= core_tag_q;
     end else if (corr_valid_q) begin
-      product_q <= mult_a * mult_b;
+      part_low_q  <= mult_a_q * mult_b_low;
+      part_high_q <= mult_a_q * mult_b_high;
+      product_q   <= fast_add(PROD_W'(part_low_q), PROD_W'(part_high_q) << PART_W, 1'b0);
       case (corr_step_q)
-        3'd1: residual_rad_q <= product_rad;
-        3'd2: sin_q <= sin_q + VEC_W'(product_q >>> 15);
-        3'd3: cos_q <= cos_q - VEC_W'(product_q >>> 15);
-        3'd4: begin
-          sin_q <= VEC_W'(sin_round);
-          cos_q <= VEC_W'(cos_round);
+        3'd0: begin
+          mult_a_q <= radians(residual_q);
+          mult_b_q <= OPERAND_W'(cos_q >>> 16);
         end
+        3'd1: mult_b_q <= OPERAND_W'(sin_q >>> 16);
+        3'd3: sin_q <= vec_add(sin_q, product_term, 1'b0);
+        3'd4: cos_q <= vec_add(cos_q, ~product_term, 1'b1);
         default: ;
       endcase
     end
   end
 
-  // quadrant and result
+  // quadrant and rounding to Q2.30, a negated value rounded as the complement plus two
   logic res_valid_q;
   logic [AXIS_W-1:0] res_axis_q;
   sid_pair_e res_pair_q;
   sid_trig_t res_sin_q;
   sid_trig_t res_cos_q;
-  sid_trig_t sin_folded;
-  sid_trig_t cos_folded;
+  logic signed [VEC_W-1:0] sin_folded;
+  logic signed [VEC_W-1:0] cos_folded;
+  sid_trig_t sin_round;
+  sid_trig_t cos_round;
 
   always_comb begin
     case (corr_tag_q.quadrant)
       2'd1: begin
-        sin_folded = TRIG_W'(cos_q);
-        cos_folded = -TRIG_W'(sin_q);
+        sin_folded = cos_q;
+        cos_folded = ~sin_q;
       end
       2'd2: begin
-        sin_folded = -TRIG_W'(sin_q);
-        cos_folded = -TRIG_W'(cos_q);
+        sin_folded = ~sin_q;
+        cos_folded = ~cos_q;
       end
       2'd3: begin
-        sin_folded = -TRIG_W'(cos_q);
-        cos_folded = TRIG_W'(sin_q);
+        sin_folded = ~cos_q;
+        cos_folded = sin_q;
       end
       default: begin
-        sin_folded = TRIG_W'(sin_q);
-        cos_folded = TRIG_W'(cos_q);
+        sin_folded = sin_q;
+        cos_folded = cos_q;
       end
     endcase
   end
+
+  assign sin_round = TRIG_W'(vec_add(sin_folded, VEC_W'(2), 1'b0) >>> 2);
+  assign cos_round = TRIG_W'(vec_add(cos_folded, VEC_W'(2), 1'b0) >>> 2);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       res_valid_q <= 1'b0;
     end else begin
-      res_valid_q <= corr_valid_q && (corr_step_q == CORR_STEP_W'(unsigned'(CORR_STEPS - 1)));
+      res_valid_q <= corr_last;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (corr_valid_q && (corr_step_q == CORR_STEP_W'(unsigned'(CORR_STEPS - 1)))) begin
+    if (corr_last) begin
       res_axis_q <= corr_tag_q.axis;
       res_pair_q <= corr_tag_q.pair;
-      res_sin_q  <= sin_folded;
-      res_cos_q  <= cos_folded;
+      res_sin_q  <= sin_round;
+      res_cos_q  <= cos_round;
     end
   end
 

@@ -1,0 +1,97 @@
+module sid_angle_index #(
+    parameter int CPR_W = 24
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic restart_i,
+    input logic index_edge_i,
+    input logic index_reset_i,
+    input logic [CPR_W-1:0] position_i,
+    input logic [CPR_W-1:0] cpr_i,
+    input logic [CPR_W-1:0] index_tol_i,
+
+    output logic index_o,
+    output logic index_seen_o,
+    output logic [CPR_W-1:0] index_pos_o,
+    output logic signed [CPR_W:0] deviation_o,
+    output logic check_pass_o,
+    output logic check_fail_o
+);
+
+  localparam int CHECK_W = CPR_W + 1;
+
+  logic index_q;
+  logic index_seen_q;
+  logic [CPR_W-1:0] index_pos_q;
+  logic [CPR_W-1:0] reference_q;
+  logic check1_q;
+  logic check2_q;
+  logic check3_q;
+  logic signed [CHECK_W-1:0] diff1_q;
+  logic signed [CHECK_W-1:0] diff2_q;
+  logic signed [CHECK_W-1:0] diff3_q;
+  logic signed [CHECK_W-1:0] deviation_q;
+  logic signed [CHECK_W-1:0] tolerance;
+  logic [CHECK_W-1:0] index_diff;
+
+  sid_angle_adder #(
+      .WIDTH(CHECK_W)
+  ) u_index_diff (
+      .a_i({1'b0, position_i}),
+      .b_i(~{1'b0, reference_q}),
+      .carry_i(1'b1),
+      .sum_o(index_diff)
+  );
+
+  assign tolerance = $signed({1'b0, index_tol_i});
+  assign check_fail_o = check3_q && ((diff3_q > tolerance) || (diff3_q < -tolerance));
+  assign check_pass_o = check3_q && !check_fail_o;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      index_q <= 1'b0;
+      index_seen_q <= 1'b0;
+      index_pos_q <= '0;
+      reference_q <= '0;
+      check1_q <= 1'b0;
+      check2_q <= 1'b0;
+      check3_q <= 1'b0;
+      deviation_q <= '0;
+    end else begin
+      index_q  <= index_edge_i;
+      check1_q <= 1'b0;
+      check2_q <= check1_q && !restart_i;
+      check3_q <= check2_q && !restart_i;
+      if (restart_i) begin
+        index_seen_q <= 1'b0;
+      end else if (index_edge_i) begin
+        index_pos_q <= position_i;
+        if (!index_seen_q) begin
+          index_seen_q <= 1'b1;
+          reference_q  <= index_reset_i ? '0 : position_i;
+        end else begin
+          check1_q <= 1'b1;
+          diff1_q  <= $signed(index_diff);
+        end
+      end
+
+      // fold the difference into -cpr/2 .. cpr/2
+      diff2_q <= (diff1_q < 0) ? diff1_q + $signed({1'b0, cpr_i}) : diff1_q;
+      diff3_q <= (diff2_q > $signed(
+          {2'b00, cpr_i[CPR_W-1:1]}
+      )) ? diff2_q - $signed(
+          {1'b0, cpr_i}
+      ) : diff2_q;
+      if (check3_q) begin
+        deviation_q <= diff3_q;
+      end
+    end
+  end
+
+  assign index_o = index_q;
+  assign index_seen_o = index_seen_q;
+  assign index_pos_o = index_pos_q;
+  assign deviation_o = deviation_q;
+
+endmodule
