@@ -28,7 +28,8 @@ Ports
      - core reset, synchronous, active low
    * - ``cfg``
      - ``sid_cfg_if.pwm``
-     - ``restart``, ``axis_enable``, active set ``prm``, CFG words 16 to 23; drives STATUS words 40 to 47
+     - ``restart``, ``axis_enable``, ``evt_lock_lost``, active set ``prm``, CFG words 16 to 23; drives
+       STATUS words 40 to 47
    * - ``events``
      - ``sid_event_if.pwm``
      - drives ``sample_event``, ``job_event``, ``deadline``, ``load_point``, ``compares_ready``
@@ -77,9 +78,11 @@ that vertex the carrier value of the new P. P comes from three places, in this p
 After reset and on every ``cfg.restart`` pulse (the four modulators see the same pulse) the carrier
 restarts at its programmed phase CFG_PWM_PHASE: the cycle after the reset ends, or after the cycle
 with ``restart`` high, has x = PHASE. A PHASE of 2P or more restarts at x = 0. At reset P is the
-active PRM_PERIOD, and at a restart P holds. A quarter-period stagger of four axes with P = 1000 is
-PHASE = 0, 500, 1000 and 1500. A restart moves the carrier of a running axis and can shorten one pulse,
-so it is meant to be issued while the axes are disabled.
+active PRM_PERIOD, and at a restart P holds, also when the carrier restarts at a vertex. A PERIOD that
+would have taken effect there waits for the next vertex, and rule 2 waits for the next zero vertex. A
+quarter-period stagger of four axes with P = 1000 is PHASE = 0, 500, 1000 and 1500. A restart moves the
+carrier of a running axis and can shorten one pulse, so it is meant to be issued while the axes are
+disabled.
 
 Compares and gate requests
 --------------------------
@@ -132,10 +135,11 @@ The minimum-pulse test uses the widths the gates will show: a high-side pulse is
 and a low-side pulse 2(P' - c) - DT_LOW cycles. AMOUNT is in compare counts, one count moving each
 edge by one cycle. DT_HIGH, DT_LOW, MIN_PULSE and AMOUNT are read during the computation and must not be
 changed while a reference is in the stage. The scaling uses one 16 x 18 multiplier for the three phases,
-one product per cycle.
+one product per cycle. The multiplier has two pipeline stages: the first forms the products with the low
+and the high byte of P', the second adds them.
 
-The three compares, P' and the law are written into the shadow at the end of cycle v+8, and
-``event.compares_ready[AXIS]`` is high in cycle v+9. A new valid may come every three cycles. A second
+The three compares, P' and the law are written into the shadow at the end of cycle v+9, and
+``event.compares_ready[AXIS]`` is high in cycle v+10. A new valid may come every three cycles. A second
 result before the shadow is transferred replaces the first.
 
 Load points
@@ -160,9 +164,8 @@ The load mode is PRM_MODE.load_mode of the active set.
 ``event.load_point[AXIS]`` is high in every load-point cycle of a vertex mode, and under immediate load
 in each cycle that follows a transfer. The shadow is transferred into a load-point cycle when, in the
 cycle before, it held compares that had not been transferred (``compares_ready`` in that cycle
-counts), ``pm.en_axis[AXIS]`` was high and ``running`` was not being cleared (see Gate enable). Compares
-ready in cycle r therefore load at a load point in cycle r+1 at the earliest, and under immediate load
-in the first cycle after r that follows a cycle with ``pm.en_axis[AXIS]`` high.
+counts) and ``running`` was not being cleared (see Gate enable). Compares ready in cycle r therefore load
+at a load point in cycle r+1 at the earliest, and under immediate load in cycle r+1.
 
 A transfer sets each phase's target. A phase takes its target as the compare in use in the first cycle,
 from the transfer on, in which one of these holds:
@@ -188,14 +191,20 @@ Gate enable
 ``gate.running[AXIS]`` goes high at the first transfer of compares written since it was last cleared,
 and is high in that load-point cycle. It is cleared, and the shadow emptied, in the cycle after any of:
 
-* ``cfg.axis_enable[AXIS]`` low or ``pm.parked`` high (held clear while either lasts);
+* ``cfg.axis_enable[AXIS]`` low, ``pm.parked`` high or ``pm.en_axis[AXIS]`` low (held clear while any
+  of them lasts);
 * ``trip.released[AXIS]``;
-* a lost loop: a ``job_event`` with no ``compares_ready`` in the same cycle or since the previous
-  ``job_event``, not counting a previous ``job_event`` that came before the last cycle with the axis
-  disabled, parked or released.
+* ``cfg.evt_lock_lost[AXIS]``, the pulse with which the sigma-delta bank reports that the axis has
+  lost lock.
 
-A lost loop stands for a job that was not issued, because its samples were unsettled after a loss of
-lock or faulted, or was not finished in time. While ``running`` is low every request is low.
+Compares count as written when their ``compares_ready`` comes after the last cycle with a cause, even
+if their ``vref.valid`` came before it. While ``running`` is low every request is low.
+
+After a loss of lock the samples of the axis are unsettled for three decimations and no job is issued
+for them, so the compares that set ``running`` again come from the first job issued after the samples
+have settled, or from a job that was already in the datapath at the pulse. A ``job_event`` that brings
+no new compares (a job that was not issued or was late) does not clear ``running``. The compares in use
+hold, and a run of sample events without an issued job is a trip cause of protection.
 
 After ``running`` rises each phase starts separately, so that its first pulse and gap are whole. With
 c its compare in use, a phase starts in the first cycle with ``running`` high that is the cycle
@@ -226,6 +235,9 @@ The sample mode is PRM_MODE.sample_mode of the active set.
 carrier point's cycle for a delay of 0). Four delays can run at once, so EVENT_DELAY must be shorter
 than four sample intervals. A carrier point that finds all four busy gives no event and is counted in
 STATUS PWM_EVENTS.
+
+A restart drops every event whose delay has not run out, so no ``sample_event`` is high in the cycle
+after the ``restart`` pulse, and the first cycle after a restart (x = PHASE) is not a carrier point.
 
 In synchronous mode (PRM_MODE.async_enable = 0) ``event.job_event[AXIS]`` is ``sample_event``. In
 asynchronous mode it is the loop timer, which pulses every T cycles, T being PRM_TIMER [15:0] with values
@@ -326,7 +338,7 @@ Status
    * - 44
      - PWM_COUNT
      - [15:0], [31:16]
-     - transfers; lost loops (both wrap)
+     - transfers; ``cfg.evt_lock_lost`` pulses of the axis (both wrap)
    * - 45
      - PWM_EVENTS
      - [15:0]

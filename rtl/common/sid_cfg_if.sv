@@ -76,7 +76,7 @@ interface sid_cfg_if;
   );
 
   modport pwm(
-      input restart, axis_enable, prm, cfg,
+      input restart, axis_enable, prm, cfg, evt_lock_lost,
       output pwm_status
   );
 

@@ -18,8 +18,16 @@ module sid_pwm
 
   localparam int PHASE_W = PERIOD_W + 1;
   localparam int SLOTS = 4;
+  localparam int SOURCES = 4;
   localparam int COUNT_W = 16;
   localparam sid_period_t PERIOD_MIN = sid_period_t'(16);
+
+  typedef enum logic [1:0] {
+    PERIOD_HOLD = 2'd0,
+    PERIOD_SHADOW = 2'd1,
+    PERIOD_PENDING = 2'd2,
+    PERIOD_ACTIVE = 2'd3
+  } period_source_e;
 
   typedef enum logic [1:0] {
     POINT_ZERO = 2'd0,
@@ -56,17 +64,21 @@ module sid_pwm
     return (value < PERIOD_MIN) ? PERIOD_MIN : value;
   endfunction
 
+  function automatic sid_time_t half_up(input sid_period_t period);
+    return (sid_time_t'(period) >> 1) + sid_time_t'(period[0]);
+  endfunction
+
   // carrier position for a phase index
   function automatic logic [PERIOD_W:0] restart_position(input logic [PHASE_W-1:0] phase,
                                                          input sid_period_t period);
-    logic [PHASE_W-1:0] index;
     logic [PHASE_W-1:0] two_period;
     two_period = {period, 1'b0};
-    index = (phase >= two_period) ? '0 : phase;
-    if (index < PHASE_W'(period)) begin
-      return {1'b1, index[PERIOD_W-1:0]};
+    if (phase >= two_period) begin
+      return {1'b1, PERIOD_W'(0)};
+    end else if (phase < PHASE_W'(period)) begin
+      return {1'b1, phase[PERIOD_W-1:0]};
     end
-    return {1'b0, PERIOD_W'(two_period - index)};
+    return {1'b0, PERIOD_W'(two_period - phase)};
   endfunction
 
   // carrier
@@ -78,12 +90,20 @@ module sid_pwm
   sid_period_t period_d;
   sid_period_t period_pending_q;
   logic period_pending_flag_q;
-  logic [PERIOD_W:0] restart_now;
   logic [PERIOD_W:0] restart_reset;
-  logic turning;
+  logic restart_beyond;
+  logic restart_rising;
+  sid_period_t restart_count;
+  logic turning_q;
+  logic turning_d;
+  logic turning_reset;
   logic zero_next;
   logic top_next;
   logic vertex_next;
+  logic period_vertex;
+  period_source_e period_source;
+  sid_period_t period_candidate[SOURCES];
+  sid_time_t half_up_candidate[SOURCES];
   logic rise_mid_next;
   logic fall_mid_next;
   sid_period_t half_period;
@@ -93,7 +113,6 @@ module sid_pwm
   logic job_event_q;
   logic running_q;
   logic shadow_full_q;
-  logic outstanding_q;
   logic compares_ready;
   logic ready_toggle;
   logic ready_seen_q;
@@ -101,19 +120,30 @@ module sid_pwm
   logic load_vertex;
   logic shadow_has;
   logic transfer;
-  logic lost_loop;
+  logic lock_lost;
   logic clear_now;
 
-  assign restart_now = restart_position(phase_offset, period_q);
   assign restart_reset = restart_position(phase_offset, prm_period);
   assign half_period = period_q >> 1;
 
-  assign turning = rising_q && (count_q >= period_q - sid_period_t'(1));
-  assign zero_next = cfg.restart ? (restart_now[PERIOD_W] && restart_now[PERIOD_W-1:0] == '0) :
+  // restart position, with flags that compare the phase directly
+  assign restart_beyond = phase_offset >= {period_q, 1'b0};
+  assign restart_rising = restart_beyond || phase_offset < PHASE_W'(period_q);
+  assign restart_count = restart_beyond ? '0 : restart_rising ? phase_offset[PERIOD_W-1:0] :
+      PERIOD_W'({period_q, 1'b0} - phase_offset);
+
+  // the last cycle of the rising half, flagged a cycle ahead to keep the compare off the load path
+  assign turning_d = cfg.restart ? (phase_offset == PHASE_W'(period_q - sid_period_t'(1))) :
+      (rising_q && !turning_q && {1'b0, count_q} + PHASE_W'(2) >= PHASE_W'(period_q));
+  assign turning_reset = phase_offset == PHASE_W'(prm_period - sid_period_t'(1));
+
+  assign zero_next = cfg.restart ? (restart_beyond || phase_offset == '0) :
       (!rising_q && count_q <= sid_period_t'(1));
-  assign top_next = cfg.restart ? (!restart_now[PERIOD_W] &&
-                                   restart_now[PERIOD_W-1:0] == period_q) : turning;
+  assign top_next = cfg.restart ? (phase_offset == PHASE_W'(period_q)) : turning_q;
   assign vertex_next = zero_next || top_next;
+
+  // a restart never changes P, even where it lands on a vertex
+  assign period_vertex = vertex_next && !cfg.restart;
 
   // load points
   always_comb begin
@@ -126,54 +156,64 @@ module sid_pwm
   end
 
   assign shadow_has = shadow_full_q || compares_ready;
-  assign lost_loop = job_event_q && outstanding_q && !compares_ready;
-  assign clear_now = !cfg.axis_enable[AXIS] || pm.parked || trip.released[AXIS] || lost_loop;
-  assign transfer = shadow_has && !clear_now && pm.en_axis[AXIS] &&
-      (load_vertex || mode.load_mode == LOAD_IMMEDIATE);
+  assign lock_lost = cfg.evt_lock_lost[AXIS];
+  assign clear_now = !cfg.axis_enable[AXIS] || pm.parked || !pm.en_axis[AXIS] ||
+      trip.released[AXIS] || lock_lost;
+  assign transfer = shadow_has && !clear_now && (load_vertex || mode.load_mode == LOAD_IMMEDIATE);
 
   always_comb begin
-    if (transfer && vertex_next) begin
-      period_d = shadow_period;
-    end else if (period_pending_flag_q && vertex_next) begin
-      period_d = period_pending_q;
-    end else if (!running_q && zero_next) begin
-      period_d = prm_period;
+    if (transfer && period_vertex) begin
+      period_source = PERIOD_SHADOW;
+    end else if (period_pending_flag_q && period_vertex) begin
+      period_source = PERIOD_PENDING;
+    end else if (!running_q && zero_next && !cfg.restart) begin
+      period_source = PERIOD_ACTIVE;
     end else begin
-      period_d = period_q;
+      period_source = PERIOD_HOLD;
     end
   end
 
+  assign period_candidate[PERIOD_HOLD] = period_q;
+  assign period_candidate[PERIOD_SHADOW] = shadow_period;
+  assign period_candidate[PERIOD_PENDING] = period_pending_q;
+  assign period_candidate[PERIOD_ACTIVE] = prm_period;
+  assign period_d = period_candidate[period_source];
+
   always_comb begin
     if (cfg.restart) begin
-      rising_d = restart_now[PERIOD_W];
-      count_d  = restart_now[PERIOD_W-1:0];
+      rising_d = restart_rising;
+      count_d  = restart_count;
     end else if (rising_q) begin
-      rising_d = !turning;
-      count_d  = turning ? period_d : count_q + sid_period_t'(1);
+      rising_d = !turning_q;
+      count_d  = turning_q ? period_d : count_q + sid_period_t'(1);
     end else begin
       rising_d = count_q <= sid_period_t'(1);
       count_d  = (count_q <= sid_period_t'(1)) ? '0 : count_q - sid_period_t'(1);
     end
   end
 
-  assign rise_mid_next = rising_d && !zero_next && count_d == half_period;
-  assign fall_mid_next = !rising_d && !top_next && count_d == half_period;
+  // midpoints from the registered carrier, so that they do not wait for the new P
+  assign rise_mid_next = rising_q && !turning_q && count_q + sid_period_t'(1) == half_period;
+  assign fall_mid_next = !rising_q && count_q > sid_period_t'(1) &&
+      count_q - sid_period_t'(1) == half_period;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       count_q <= restart_reset[PERIOD_W-1:0];
       rising_q <= restart_reset[PERIOD_W];
+      turning_q <= turning_reset;
       period_q <= prm_period;
       period_pending_q <= '0;
       period_pending_flag_q <= 1'b0;
     end else begin
-      count_q  <= count_d;
-      rising_q <= rising_d;
-      period_q <= period_d;
-      if (transfer && !vertex_next) begin
+      count_q   <= count_d;
+      rising_q  <= rising_d;
+      turning_q <= turning_d;
+      period_q  <= period_d;
+      if (transfer && !period_vertex) begin
         period_pending_q <= shadow_period;
         period_pending_flag_q <= 1'b1;
-      end else if (vertex_next) begin
+      end else if (period_vertex) begin
         period_pending_flag_q <= 1'b0;
       end
     end
@@ -184,7 +224,6 @@ module sid_pwm
     if (!rst_ni) begin
       running_q <= 1'b0;
       shadow_full_q <= 1'b0;
-      outstanding_q <= 1'b0;
     end else begin
       if (clear_now) begin
         running_q <= 1'b0;
@@ -196,13 +235,6 @@ module sid_pwm
         shadow_full_q <= 1'b0;
       end else if (compares_ready) begin
         shadow_full_q <= 1'b1;
-      end
-
-      if (job_event_q) begin
-        outstanding_q <= 1'b1;
-      end else if (compares_ready || !cfg.axis_enable[AXIS] || pm.parked ||
-                   trip.released[AXIS]) begin
-        outstanding_q <= 1'b0;
       end
     end
   end
@@ -248,6 +280,9 @@ module sid_pwm
         end
       end
     endcase
+    if (cfg.restart) begin
+      point_next = 1'b0;
+    end
   end
 
   always_comb begin
@@ -258,6 +293,9 @@ module sid_pwm
         fire = 1'b1;
         fire_kind = slot_kind_q[i];
       end
+    end
+    if (cfg.restart) begin
+      fire = 1'b0;
     end
   end
 
@@ -280,6 +318,8 @@ module sid_pwm
         slot_kind_q[i]   <= POINT_ZERO;
       end
       dropped_q <= '0;
+    end else if (cfg.restart) begin
+      slot_active_q <= '0;
     end else begin
       for (int i = 0; i < SLOTS; i++) begin
         if (slot_active_q[i]) begin
@@ -314,35 +354,62 @@ module sid_pwm
     end
   end
 
-  // deadline of the job event being issued
+  // distances to the next zero and period vertex
+  // Off the vertices they come from the registered carrier and at a vertex they are multiples of the
+  // new P, so that no adder follows the load decision.
+  sid_time_t next_to_zero;
+  sid_time_t next_to_top;
+  sid_time_t period_next_t;
+  sid_time_t half_up_next;
+
+  for (genvar i = 0; i < SOURCES; i++) begin : g_half_up
+    assign half_up_candidate[i] = half_up(period_candidate[i]);
+  end
+
+  assign period_next_t = sid_time_t'(period_d);
+  assign half_up_next  = half_up_candidate[period_source];
+
+  // a restart cycle issues no event, so its distances are never used
   always_comb begin
     sid_time_t period_t;
     sid_time_t count_t;
-    sid_time_t to_zero;
-    sid_time_t to_top;
-    sid_time_t half_t;
-    period_t = sid_time_t'(period_d);
-    count_t  = sid_time_t'(count_d);
-    half_t   = sid_time_t'(period_d) >> 1;
-    to_zero  = rising_d ? (period_t + period_t - count_t) : count_t;
-    to_top   = rising_d ? (period_t - count_t) : (count_t + period_t);
+    period_t = sid_time_t'(period_q);
+    count_t  = sid_time_t'(count_q);
+    if (!rising_q && count_q <= sid_period_t'(1)) begin
+      next_to_zero = period_next_t << 1;
+      next_to_top  = period_next_t;
+    end else if (turning_q) begin
+      next_to_zero = period_next_t;
+      next_to_top  = period_next_t << 1;
+    end else if (rising_q) begin
+      next_to_zero = (period_t << 1) + ~count_t;
+      next_to_top  = period_t + ~count_t;
+    end else begin
+      next_to_zero = count_t - sid_time_t'(1);
+      next_to_top  = count_t + period_t - sid_time_t'(1);
+    end
+  end
+
+  // deadline of the job event being issued
+  always_comb begin
     if (mode.async_enable) begin
       deadline_d = sid_time_t'(prm_timer);
     end else if (mode.load_mode == LOAD_IMMEDIATE) begin
       unique case (mode.sample_mode)
-        SMP_ZERO, SMP_PERIOD: deadline_d = period_t + period_t;
-        SMP_BOTH: deadline_d = period_t;
+        SMP_ZERO, SMP_PERIOD: deadline_d = period_next_t << 1;
+        SMP_BOTH: deadline_d = period_next_t;
         default: begin
-          deadline_d = (fire_kind == POINT_ZERO || fire_kind == POINT_FALL_MID) ? half_t :
-              period_t - half_t;
+          deadline_d = (fire_kind == POINT_ZERO || fire_kind == POINT_FALL_MID) ?
+              (period_next_t >> 1) : half_up_next;
         end
       endcase
     end else if (mode.load_mode == LOAD_ZERO) begin
-      deadline_d = to_zero;
+      deadline_d = next_to_zero;
     end else if (mode.load_mode == LOAD_PERIOD) begin
-      deadline_d = to_top;
+      deadline_d = next_to_top;
     end else begin
-      deadline_d = (to_zero < to_top) ? to_zero : to_top;
+      // the nearer vertex is the one the carrier is heading for
+      deadline_d = rising_d ? next_to_top : next_to_zero;
     end
   end
 
@@ -431,18 +498,18 @@ module sid_pwm
 
   // status counters
   logic [COUNT_W-1:0] transfers_q;
-  logic [COUNT_W-1:0] lost_q;
+  logic [COUNT_W-1:0] lock_losses_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      transfers_q <= '0;
-      lost_q <= '0;
+      transfers_q   <= '0;
+      lock_losses_q <= '0;
     end else begin
       if (transfer) begin
         transfers_q <= transfers_q + COUNT_W'(1);
       end
-      if (lost_loop) begin
-        lost_q <= lost_q + COUNT_W'(1);
+      if (lock_lost) begin
+        lock_losses_q <= lock_losses_q + COUNT_W'(1);
       end
     end
   end
@@ -468,7 +535,7 @@ module sid_pwm
   assign cfg.pwm_status[AXIS][1] = {shadow_period, period_q};
   assign cfg.pwm_status[AXIS][2] = {compare_in_use[1], compare_in_use[0]};
   assign cfg.pwm_status[AXIS][3] = {16'd0, compare_in_use[2]};
-  assign cfg.pwm_status[AXIS][4] = {lost_q, transfers_q};
+  assign cfg.pwm_status[AXIS][4] = {lock_losses_q, transfers_q};
   assign cfg.pwm_status[AXIS][5] = {16'd0, dropped_q};
   assign cfg.pwm_status[AXIS][6] = '0;
   assign cfg.pwm_status[AXIS][7] = '0;

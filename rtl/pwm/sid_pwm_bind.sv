@@ -11,5 +11,6 @@ bind sid_pwm sid_pwm_checker u_sid_pwm_checker (
     .compares_ready(compares_ready),
     .count(count_q),
     .period(period_q),
-    .rising(rising_q)
+    .rising(rising_q),
+    .turning(turning_q)
 );

@@ -13,11 +13,12 @@ module sid_pwm_checker
     input logic compares_ready,
     input sid_period_t count,
     input sid_period_t period,
-    input logic rising
+    input logic rising,
+    input logic turning
 );
 
   localparam logic [8:0] SETTLE = 9'd256;
-  localparam int REFERENCE_LATENCY = 9;
+  localparam int REFERENCE_LATENCY = 10;
 
   // own off counters, and quiet time since a dead-time change
   logic [GATES_PER_AXIS-1:0][DEAD_W:0] off_count;
@@ -91,6 +92,10 @@ module sid_pwm_checker
   a_carrier_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       count <= period && (rising || count != '0));
+
+  a_turning :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      turning == (rising && count >= period - 16'd1));
 
   // the reference stage stalls while its clock is gated
   a_reference_latency :

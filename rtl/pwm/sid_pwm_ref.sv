@@ -24,6 +24,8 @@ module sid_pwm_ref
   localparam int VOLT_W = 21;
   localparam int DUTY_W = FRAC + 1;
   localparam int PRODUCT_W = DUTY_W + PERIOD_W;
+  localparam int HALF_W = PERIOD_W / 2;
+  localparam int PART_W = DUTY_W + HALF_W;
   localparam int SUM_W = PRODUCT_W + 2;
   localparam int CLARKE_W = Q15_W + OPERAND_W;
 
@@ -171,6 +173,7 @@ module sid_pwm_ref
     end
   end
 
+  // the lane reads slot 0 and the slots shift, so no index selects the multiplier operand
   always_ff @(posedge clk_i) begin
     if (valid3_q) begin
       duty4_q <= duty;
@@ -178,13 +181,19 @@ module sid_pwm_ref
       hyst4_q <= hyst3_q;
       pos4_q <= pos3_q;
       neg4_q <= neg3_q;
+    end else if (lane_busy_q) begin
+      duty4_q[0] <= duty4_q[1];
+      duty4_q[1] <= duty4_q[2];
+      pos4_q <= pos4_q >> 1;
+      neg4_q <= neg4_q >> 1;
     end
   end
 
-  // product
+  // partial products over the low and high byte of the period
   logic valid5_q;
   logic [1:0] phase5_q;
-  logic [PRODUCT_W-1:0] product5_q;
+  logic [PART_W-1:0] part_low5_q;
+  logic [PART_W-1:0] part_high5_q;
   sid_period_t period5_q;
   logic hyst5_q;
   logic [1:0] sign5_q;
@@ -199,41 +208,22 @@ module sid_pwm_ref
 
   always_ff @(posedge clk_i) begin
     if (lane_busy_q) begin
-      product5_q <= duty4_q[lane_phase_q] * period4_q;
+      part_low5_q <= duty4_q[0] * period4_q[HALF_W-1:0];
+      part_high5_q <= duty4_q[0] * period4_q[PERIOD_W-1:HALF_W];
       phase5_q <= lane_phase_q;
       period5_q <= period4_q;
       hyst5_q <= hyst4_q;
-      sign5_q <= {neg4_q[lane_phase_q] && !pos4_q[lane_phase_q], pos4_q[lane_phase_q]};
+      sign5_q <= {neg4_q[0] && !pos4_q[0], pos4_q[0]};
     end
   end
 
-  // rounding and dead-time compensation
+  // product
   logic valid6_q;
   logic [1:0] phase6_q;
-  sid_period_t compare6_q;
+  logic [PRODUCT_W-1:0] product6_q;
   sid_period_t period6_q;
   logic hyst6_q;
-  sid_period_t compensated;
-
-  always_comb begin
-    logic signed [SUM_W-1:0] sum;
-    logic signed [SUM_W-1:0] offset;
-    offset = SUM_W'(1 <<< (FRAC - 1));
-    if (sign5_q[0]) begin
-      offset = offset + (SUM_W'(amount_i) <<< FRAC);
-    end else if (sign5_q[1]) begin
-      offset = offset - (SUM_W'(amount_i) <<< FRAC);
-    end
-    sum = SUM_W'(product5_q) + offset;
-    sum = sum >>> FRAC;
-    if (sum < 0) begin
-      compensated = '0;
-    end else if (sum > SUM_W'(period5_q)) begin
-      compensated = period5_q;
-    end else begin
-      compensated = sid_period_t'(sum);
-    end
-  end
+  logic [1:0] sign6_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -245,10 +235,56 @@ module sid_pwm_ref
 
   always_ff @(posedge clk_i) begin
     if (valid5_q) begin
-      compare6_q <= compensated;
+      product6_q <= PRODUCT_W'(part_low5_q) + (PRODUCT_W'(part_high5_q) << HALF_W);
       phase6_q <= phase5_q;
       period6_q <= period5_q;
       hyst6_q <= hyst5_q;
+      sign6_q <= sign5_q;
+    end
+  end
+
+  // rounding and dead-time compensation
+  logic valid7_q;
+  logic [1:0] phase7_q;
+  sid_period_t compare7_q;
+  sid_period_t period7_q;
+  logic hyst7_q;
+  sid_period_t compensated;
+
+  always_comb begin
+    logic signed [SUM_W-1:0] sum;
+    logic signed [SUM_W-1:0] offset;
+    offset = SUM_W'(1 <<< (FRAC - 1));
+    if (sign6_q[0]) begin
+      offset = offset + (SUM_W'(amount_i) <<< FRAC);
+    end else if (sign6_q[1]) begin
+      offset = offset - (SUM_W'(amount_i) <<< FRAC);
+    end
+    sum = SUM_W'(product6_q) + offset;
+    sum = sum >>> FRAC;
+    if (sum < 0) begin
+      compensated = '0;
+    end else if (sum > SUM_W'(period6_q)) begin
+      compensated = period6_q;
+    end else begin
+      compensated = sid_period_t'(sum);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      valid7_q <= 1'b0;
+    end else begin
+      valid7_q <= valid6_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid6_q) begin
+      compare7_q <= compensated;
+      phase7_q <= phase6_q;
+      period7_q <= period6_q;
+      hyst7_q <= hyst6_q;
     end
   end
 
@@ -259,17 +295,17 @@ module sid_pwm_ref
   logic [PERIOD_W+1:0] high_limit;
   logic [PERIOD_W+1:0] low_limit;
 
-  assign high_width = {1'b0, compare6_q, 1'b0};
-  assign low_width  = {1'b0, period6_q - compare6_q, 1'b0};
+  assign high_width = {1'b0, compare7_q, 1'b0};
+  assign low_width  = {1'b0, period7_q - compare7_q, 1'b0};
   assign high_limit = (PERIOD_W + 2)'(dead_high_i) + (PERIOD_W + 2)'(min_pulse_i);
   assign low_limit  = (PERIOD_W + 2)'(dead_low_i) + (PERIOD_W + 2)'(min_pulse_i);
 
   always_comb begin
-    suppressed = compare6_q;
-    if (compare6_q != '0 && high_width < high_limit) begin
+    suppressed = compare7_q;
+    if (compare7_q != '0 && high_width < high_limit) begin
       suppressed = '0;
-    end else if (compare6_q < period6_q && low_width < low_limit) begin
-      suppressed = period6_q;
+    end else if (compare7_q < period7_q && low_width < low_limit) begin
+      suppressed = period7_q;
     end
   end
 
@@ -281,8 +317,8 @@ module sid_pwm_ref
   logic ready_toggle_q;
 
   always_ff @(posedge clk_i) begin
-    if (valid6_q && phase6_q != 2'd2) begin
-      result_q[phase6_q[0]] <= suppressed;
+    if (valid7_q && phase7_q != 2'd2) begin
+      result_q[phase7_q[0]] <= suppressed;
     end
   end
 
@@ -295,13 +331,13 @@ module sid_pwm_ref
       shadow_hyst_q   <= 1'b0;
       ready_toggle_q  <= 1'b0;
     end else begin
-      if (valid6_q && phase6_q == 2'd2) begin
+      if (valid7_q && phase7_q == 2'd2) begin
         ready_toggle_q <= !ready_toggle_q;
         shadow_q[0] <= result_q[0];
         shadow_q[1] <= result_q[1];
         shadow_q[2] <= suppressed;
-        shadow_period_q <= period6_q;
-        shadow_hyst_q <= hyst6_q;
+        shadow_period_q <= period7_q;
+        shadow_hyst_q <= hyst7_q;
       end
     end
   end

@@ -8,7 +8,7 @@ module tb_pwm;
   localparam int W_MIN = CFG_PWM_FIRST + 3;
   localparam int W_COMP = CFG_PWM_FIRST + 4;
   localparam int SLOTS = 4;
-  localparam int LATENCY = 9;
+  localparam int LATENCY = 10;
 
   logic clk;
   logic rst_n;
@@ -80,6 +80,8 @@ module tb_pwm;
   int cov_deferred;
   int cov_flip;
   int cov_lost;
+  int cov_lost_transfer;
+  int cov_skipped;
 
   typedef struct {
     int left;
@@ -102,6 +104,8 @@ module tb_pwm;
   bit m_running[NUM_AXES];
   bit m_full[NUM_AXES];
   bit m_outstanding[NUM_AXES];
+  int m_transfers[NUM_AXES];
+  int m_lock_losses[NUM_AXES];
   int m_timer[NUM_AXES];
   pending_t m_due[NUM_AXES][$];
   longint m_now;
@@ -225,6 +229,8 @@ module tb_pwm;
     m_running[n] = 0;
     m_full[n] = 0;
     m_outstanding[n] = 0;
+    m_transfers[n] = 0;
+    m_lock_losses[n] = 0;
     m_timer[n] = 0;
     m_due[n].delete();
     m_pipe[n].delete();
@@ -261,10 +267,12 @@ module tb_pwm;
     bit ready;
     bit job;
     bit lost;
+    bit skipped;
     bit clear;
     bit zero_next;
     bit top_next;
     bit vertex_next;
+    bit period_vertex;
     bit rise_mid;
     bit fall_mid;
     bit load_vertex;
@@ -300,9 +308,13 @@ module tb_pwm;
     dead_high = int'(cfg.cfg[n][W_DEAD][7:0]);
     dead_low = int'(cfg.cfg[n][W_DEAD][15:8]);
 
-    lost = job && m_outstanding[n] && !ready;
+    // a job event without new compares leaves the gates running; a loss of lock stops them
+    skipped = job && m_outstanding[n] && !ready;
+    if (skipped && m_running[n]) cov_skipped++;
+    lost = cfg.evt_lock_lost[n];
     if (lost && m_running[n]) cov_lost++;
-    clear = !enable || pm.parked || trip.released[n] || lost;
+    if (lost) m_lock_losses[n]++;
+    clear = !enable || pm.parked || !en || trip.released[n] || lost;
 
     // next carrier position
     zero_next = 0;
@@ -334,10 +346,16 @@ module tb_pwm;
     endcase
     transfer = (m_full[n] || ready) && !clear && en &&
         (load_vertex || mode.load_mode == LOAD_IMMEDIATE);
+    if (lost && (m_full[n] || ready) && en && (load_vertex || mode.load_mode == LOAD_IMMEDIATE)) begin
+      cov_lost_transfer++;
+    end
+    if (transfer) m_transfers[n]++;
 
-    if (transfer && vertex_next) period_next = m_shadow_period[n];
-    else if (m_pend[n] && vertex_next) period_next = m_pend_period[n];
-    else if (!m_running[n] && zero_next) period_next = prm_period(n);
+    // a restart keeps P, also on a vertex
+    period_vertex = vertex_next && !cfg.restart;
+    if (transfer && period_vertex) period_next = m_shadow_period[n];
+    else if (m_pend[n] && period_vertex) period_next = m_pend_period[n];
+    else if (!m_running[n] && zero_next && !cfg.restart) period_next = prm_period(n);
     else period_next = m_period[n];
     if (top_next && !cfg.restart) count_next = period_next;
 
@@ -359,6 +377,12 @@ module tb_pwm;
         fire_kind = m_due[n][i].kind;
         fire = 1;
       end
+    end
+    // a restart drops the pending events and its own cycle is no carrier point
+    if (cfg.restart) begin
+      point = 0;
+      fire  = 0;
+      m_due[n].delete();
     end
     active = 0;
     for (int i = 0; i < m_due[n].size(); i++) if (m_due[n][i].due > m_now) active++;
@@ -466,10 +490,10 @@ module tb_pwm;
     if (job) m_outstanding[n] = 1;
     else if (ready || !enable || pm.parked || trip.released[n]) m_outstanding[n] = 0;
 
-    if (transfer && !vertex_next) begin
+    if (transfer && !period_vertex) begin
       m_pend_period[n] = m_shadow_period[n];
       m_pend[n] = 1;
-    end else if (vertex_next) begin
+    end else if (period_vertex) begin
       m_pend[n] = 0;
     end
 
@@ -552,6 +576,12 @@ module tb_pwm;
         if (cfg.pwm_status[n][1][15:0] !== m_period[n][15:0]) begin
           mismatch(n, "period", cfg.pwm_status[n][1][15:0], m_period[n]);
         end
+        if (cfg.pwm_status[n][4][15:0] !== m_transfers[n][15:0]) begin
+          mismatch(n, "transfer count", cfg.pwm_status[n][4][15:0], m_transfers[n][15:0]);
+        end
+        if (cfg.pwm_status[n][4][31:16] !== m_lock_losses[n][15:0]) begin
+          mismatch(n, "lock loss count", cfg.pwm_status[n][4][31:16], m_lock_losses[n][15:0]);
+        end
         if (pm.en_axis[n] && sw.ontime_valid[n] !== e_ontime_valid[n]) begin
           mismatch(n, "ontime_valid", sw.ontime_valid[n], e_ontime_valid[n]);
         end
@@ -624,14 +654,34 @@ module tb_pwm;
   longint last_vref[NUM_AXES];
   bit bfm_enable;
   bit force_vref[NUM_AXES];
+  int lock_rate;
+  bit lock_at_load[NUM_AXES];
 
   function automatic int random_range(input int low, input int high);
     return low + int'($urandom_range(high - low));
   endfunction
 
+  // the current cycle would transfer the shadow, by the model
+  function automatic bit transfer_due(input int n);
+    sid_prm_mode_t mode;
+    bit vertex_next;
+    mode = prm_mode(n);
+    unique case (mode.load_mode)
+      LOAD_ZERO: vertex_next = !m_rising[n] && m_count[n] == 1;
+      LOAD_PERIOD: vertex_next = m_rising[n] && m_count[n] == m_period[n] - 1;
+      LOAD_BOTH: begin
+        vertex_next = (!m_rising[n] && m_count[n] == 1) ||
+            (m_rising[n] && m_count[n] == m_period[n] - 1);
+      end
+      default: vertex_next = 1;
+    endcase
+    return (m_full[n] || e_ready[n]) && pm.en_axis[n] && vertex_next;
+  endfunction
+
   always @(negedge clk) begin
     vref.valid <= '0;
-    sw.valid   <= '0;
+    sw.valid <= '0;
+    cfg.evt_lock_lost <= '0;
     if (!rst_n) begin
       for (int n = 0; n < NUM_AXES; n++) begin
         vref_due[n]  = -1;
@@ -644,6 +694,12 @@ module tb_pwm;
           force_vref[n] = 0;
         end else if (!bfm_enable) begin
           continue;
+        end
+        if (lock_at_load[n] && transfer_due(n)) begin
+          cfg.evt_lock_lost[n] <= 1'b1;
+          lock_at_load[n] = 0;
+        end else if (lock_rate > 0 && $urandom_range(lock_rate - 1) == 0) begin
+          cfg.evt_lock_lost[n] <= 1'b1;
         end
         if (events.job_event[n] && vref_due[n] < 0 && $urandom_range(99) >= skip_percent) begin
           vref_due[n] = cycle + random_range(lat_min, lat_max);
@@ -740,6 +796,17 @@ module tb_pwm;
     cfg.restart = 1'b0;
   endtask
 
+  // a restart in the cycle in which a delayed event of axis 0 is due
+  task automatic restart_on_event();
+    bit due;
+    do begin
+      step(1);
+      due = 0;
+      foreach (m_due[0][i]) if (m_due[0][i].due == m_now + 1) due = 1;
+    end while (!due);
+    pulse_restart();
+  endtask
+
   task automatic pulse_released(input int n);
     trip.released[n] = 1'b1;
     step(1);
@@ -820,6 +887,9 @@ module tb_pwm;
     cov_deferred = 0;
     cov_flip = 0;
     cov_lost = 0;
+    cov_lost_transfer = 0;
+    cov_skipped = 0;
+    lock_rate = 0;
     checks = 0;
     pulse_checks = 0;
     report_limit = 20;
@@ -838,6 +908,7 @@ module tb_pwm;
     pm.parked = 1'b0;
     pm.en_axis = '1;
     trip.released = '0;
+    cfg.evt_lock_lost = '0;
     trip.tripped = '0;
     trip.override = '0;
     vref.valid = '0;
@@ -852,6 +923,7 @@ module tb_pwm;
       vref.v_alpha[n] = '0;
       vref.v_beta[n] = '0;
       force_vref[n] = 0;
+      lock_at_load[n] = 0;
       cfg.cfg[n][W_PHASE] = sid_word_t'(n * 100);
     end
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -949,9 +1021,23 @@ module tb_pwm;
     step(4000);
     pulse_restart();
     stagger_check(1000);
+    for (int n = 0; n < NUM_AXES; n++) cfg.prm[n][PRM_PERIOD] = 32'd800;
+    pulse_restart();
+    step(4000);
+    for (int n = 0; n < NUM_AXES; n++) cfg.prm[n][PRM_PERIOD] = 32'd1000;
+    step(4000);
     cfg.cfg[0][W_PHASE] = 32'd5000;
     pulse_restart();
     step(3000);
+    for (int load = 0; load < 4; load++) begin
+      all_axes(1000, 5, 5, 10, load * 150, SMP_QUAD, sid_load_mode_e'(load), 0);
+      for (int i = 0; i < 3; i++) begin
+        pulse_restart();
+        step(random_range(300, 1500));
+      end
+      if (load > 0) restart_on_event();
+    end
+    all_axes(1000, 5, 5, 10, 0, SMP_ZERO, LOAD_ZERO, 0);
     for (int n = 0; n < NUM_AXES; n++) set_enable(n, 1);
     run_random(6000);
 
@@ -981,8 +1067,9 @@ module tb_pwm;
       run_random(random_range(100, 500));
     end
 
-    // hysteresis law, lost loops, disable, park and release
-    $display("cycle %0d: hysteresis law, lost loops, disable, park and release", cycle);
+    // hysteresis law, skipped jobs, loss of lock, disable, park and release
+    $display("cycle %0d: hysteresis law, skipped jobs, loss of lock, disable, park and release",
+             cycle);
     pulse_check = 0;
     hyst_law = 1;
     run_random(4000);
@@ -992,6 +1079,22 @@ module tb_pwm;
     skip_percent = 30;
     run_random(6000);
     skip_percent = 0;
+    lock_rate = 1500;
+    run_random(12000);
+    lock_rate = 0;
+    for (int i = 0; i < 4; i++) begin
+      for (int n = 0; n < NUM_AXES; n++) lock_at_load[n] = 1;
+      run_random(2500);
+    end
+    all_axes(400, 8, 8, 10, 0, SMP_QUAD, LOAD_IMMEDIATE, 0);
+    lock_rate = 400;
+    run_random(8000);
+    lock_rate = 0;
+    for (int i = 0; i < 4; i++) begin
+      for (int n = 0; n < NUM_AXES; n++) lock_at_load[n] = 1;
+      run_random(2500);
+    end
+    all_axes(400, 8, 8, 10, 0, SMP_BOTH, LOAD_BOTH, 0);
     set_enable(2, 0);
     run_random(1500);
     set_enable(2, 1);
@@ -1022,11 +1125,13 @@ module tb_pwm;
 
     $display("compares: %0d at 0%%, %0d at 100%%, %0d and %0d suppressed (high, low)", cov_zero,
              cov_full, cov_suppress_high, cov_suppress_low);
-    $display("compensation: %0d up, %0d down, %0d none; %0d deferred cycles, %0d flips, %0d lost",
-             cov_comp_pos, cov_comp_neg, cov_comp_none, cov_deferred, cov_flip, cov_lost);
+    $display("compensation: %0d up, %0d down, %0d none; %0d deferred cycles, %0d flips",
+             cov_comp_pos, cov_comp_neg, cov_comp_none, cov_deferred, cov_flip);
+    $display("lock losses: %0d while running, %0d against a transfer; %0d skipped job events",
+             cov_lost, cov_lost_transfer, cov_skipped);
     if (cov_zero == 0 || cov_full == 0 || cov_suppress_high == 0 || cov_suppress_low == 0 ||
         cov_comp_pos == 0 || cov_comp_neg == 0 || cov_comp_none == 0 || cov_deferred == 0 ||
-        cov_flip == 0 || cov_lost == 0) begin
+        cov_flip == 0 || cov_lost == 0 || cov_lost_transfer == 0 || cov_skipped == 0) begin
       errors++;
       $display("a case of the test plan was not reached");
     end
