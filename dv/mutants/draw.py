@@ -66,7 +66,12 @@ def main():
 
     rows = TABLE.read_text().splitlines() if TABLE.exists() else [
         "id\tunit\tkind\tfile\tline\told\tnew\ttest"]
-    next_id = len(rows)
+    used = [int(row.split("\t")[0][1:]) for row in rows[1:]]
+    removed = (TABLE.parent / "removed.txt")
+    if removed.exists():
+        used += [int(line.split()[0][1:]) for line in removed.read_text().splitlines()
+                 if line.strip() and not line.startswith("#")]
+    next_id = max(used, default=0) + 1
     seen = {(row.split("\t")[3], row.split("\t")[4]) for row in rows[1:]}
 
     lines = []
