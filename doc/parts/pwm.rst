@@ -236,6 +236,11 @@ carrier point's cycle for a delay of 0). Four delays can run at once, so EVENT_D
 than four sample intervals. A carrier point that finds all four busy gives no event and is counted in
 STATUS PWM_EVENTS.
 
+Sample and job events are given only while the axis is enabled (AX_CTRL.ENABLE), its domain clock
+runs (``pm.en_axis``) and the block is not parked, as seen in the cycle before the event. The carrier
+and the delays keep running otherwise, so the events of an axis come back at the right phase when it is
+enabled again.
+
 A restart drops every event whose delay has not run out, so no ``sample_event`` is high in the cycle
 after the ``restart`` pulse, and the first cycle after a restart (x = PHASE) is not a carrier point.
 

@@ -111,6 +111,7 @@ module sid_pwm
   // shadow and gate enable
   logic sample_event_q;
   logic job_event_q;
+  logic events_on;
   logic running_q;
   logic shadow_full_q;
   logic compares_ready;
@@ -154,6 +155,9 @@ module sid_pwm
       default: load_vertex = 1'b0;
     endcase
   end
+
+  // a disabled or parked axis raises no events, so no unit works for it
+  assign events_on = cfg.axis_enable[AXIS] && pm.en_axis[AXIS] && !pm.parked;
 
   assign shadow_has = shadow_full_q || compares_ready;
   assign lock_lost = cfg.evt_lock_lost[AXIS];
@@ -420,8 +424,8 @@ module sid_pwm
       deadline_q <= '0;
       load_point_q <= 1'b0;
     end else begin
-      sample_event_q <= fire;
-      job_event_q <= mode.async_enable ? (timer_wrap && !cfg.restart) : fire;
+      sample_event_q <= fire && events_on;
+      job_event_q <= (mode.async_enable ? (timer_wrap && !cfg.restart) : fire) && events_on;
       deadline_q <= deadline_d;
       load_point_q <= (mode.load_mode == LOAD_IMMEDIATE) ? transfer : load_vertex;
     end

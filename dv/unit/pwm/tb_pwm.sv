@@ -502,8 +502,8 @@ module tb_pwm;
     m_period[n] = period_next;
 
     // outputs of the next cycle
-    e_sample[n] = fire;
-    e_job[n] = mode.async_enable ? tick : fire;
+    e_sample[n] = fire && enable && en && !pm.parked;
+    e_job[n] = (mode.async_enable ? tick : fire) && enable && en && !pm.parked;
     to_zero = m_rising[n] ? 2 * m_period[n] - m_count[n] : m_count[n];
     to_top = m_rising[n] ? m_period[n] - m_count[n] : m_count[n] + m_period[n];
     if (mode.async_enable) begin
@@ -1020,7 +1020,10 @@ module tb_pwm;
     for (int n = 0; n < NUM_AXES; n++) cfg.cfg[n][W_PHASE] = sid_word_t'(n * 500);
     step(4000);
     pulse_restart();
+    // events come only from enabled axes; enabling leaves the carriers where they are
+    for (int n = 0; n < NUM_AXES; n++) set_enable(n, 1);
     stagger_check(1000);
+    for (int n = 0; n < NUM_AXES; n++) set_enable(n, 0);
     for (int n = 0; n < NUM_AXES; n++) cfg.prm[n][PRM_PERIOD] = 32'd800;
     pulse_restart();
     step(4000);
