@@ -47,7 +47,8 @@ Ports
 Pipeline
 --------
 
-An instruction takes one cycle to issue and four more to produce its result:
+The sequencer fetches each ROM word into an instruction register one cycle ahead of its issue. An
+instruction takes one cycle to issue and five more to produce its result:
 
 .. list-table::
    :header-rows: 1
@@ -55,23 +56,31 @@ An instruction takes one cycle to issue and four more to produce its result:
    * - stage
      - work
    * - operand
-     - reads the ROM word, selects operands A (32 bits), B (an 18-bit mantissa with an exponent), C and
-       the limit D (32 bits each), normalizes B when it comes from a 32-bit value, looks up
-       Newton-Raphson seeds
+     - selects operands A (32 bits), B (an 18-bit mantissa with an exponent, or a 32-bit value to
+       normalize), C and the limit D (32 bits each), counts the redundant sign bits of a value to
+       normalize
+   * - normalize
+     - normalizes B, looks up Newton-Raphson seeds, forms the addend from C with its sign and the
+       rounding constant
    * - multiply 1
-     - partial products of A[31:14] x B and A[13:0] x B on the two multipliers
+     - partial products of A[31:14] x B and A[13:0] x B on the two multipliers, each in six 3-bit
+       parts of B, and the addend less D for the comparison
    * - multiply 2
-     - final product of each multiplier, each shifted by the instruction's shift plus the exponent of B
-   * - add
-     - add or subtract of the two shifted products and C, with the rounding constant, and in parallel
-       the comparison of the same sum with D
+     - final product of each multiplier
+   * - shift
+     - shifts each product into the adder window by the instruction's shift plus the exponent of B,
+       adds the lower 15 bits of the two products and the addend, and in parallel of the same terms
+       less D
    * - limit
-     - drops the guard bits (round half up), saturates to 32 bits, selects the minimum or maximum
-       against D from the comparison made in parallel with the add, writes the result
+     - adds the upper bits of both sums, drops the guard bits (round half up), saturates to 32 bits,
+       selects the minimum or maximum against D from the comparison made in parallel with the sum
+   * - write
+     - writes the result into the scratch or state file
 
-The result of an instruction issued in cycle t is written at the end of cycle t+4 and can be read by an
-instruction issued in cycle t+5 or later. One instruction issues per cycle. A dependent step
-therefore takes five cycles, and the program fills the gaps with independent work.
+The result of an instruction issued in cycle t is written at the end of cycle t+6, and an instruction
+issued in cycle t+6 or later reads it, because an operand read in the cycle of a write takes the
+value being written. One instruction issues per cycle. A dependent step therefore takes six cycles,
+and the program fills the gaps with independent work.
 
 Every product is a wide multiply: operand A is a full 32-bit value and B an 18-bit mantissa, so no
 current, voltage or integrator is rounded to 18 bits inside a product. B is one of a PRM coefficient,
@@ -96,28 +105,28 @@ The datapath latches every job field in the issue cycle. Counting the issue cycl
      - PI program
      - preparation
    * - ``job.busy`` high
-     - cycles 1 to 85
+     - cycles 1 to 92
      - cycles 1 to 4
    * - first read of the active parameter set
      - cycle 2
      - \-
    * - ``vref.valid[axis]`` (not when ``job.hold`` is set)
-     - cycle 72
+     - cycle 84
      - \-
    * - ``job.done``, ``rec.valid`` and STATUS update
-     - cycle 85
+     - cycle 92
      - cycle 4 (no record, no STATUS update)
 
 ``done`` pulses in the last cycle in which ``busy`` is high, so the next job can issue in the cycle
 after ``done``. An issue while ``busy`` is high is ignored. ``pm.dp_busy`` equals ``job.busy``. The active parameter set is read only from cycle 2
 on, so a set applied together with the job is the one used. The integrator and last-voltage state of
-the axis is written before ``done``.
+the axis is written at the latest at the end of the ``done`` cycle, before the next job can read it.
 
 A control job (``job.kind`` is ``JOB_CONTROL``) runs the program of ``job.law``. A preparation job
 (``JOB_PREPARE``) runs the preparation program, which for the PI law does no arithmetic and completes
 with ``done`` after four cycles. The deadbeat and hysteresis-reference programs have reserved places
-in the ROM (128 words: PI from word 0, deadbeat from 88, hysteresis reference from 104, preparation
-from 120) and are not yet built. A control job with ``job.law`` other than ``LAW_PI`` currently
+in the ROM (256 words: PI from word 0, deadbeat from 96, hysteresis reference from 192, preparation
+from 224) and are not yet built. A control job with ``job.law`` other than ``LAW_PI`` currently
 completes like a preparation job: it writes no voltage reference, record or STATUS word.
 
 Number formats and parameters

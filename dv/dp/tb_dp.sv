@@ -3,8 +3,8 @@ module tb_dp;
   import sid_ref_pkg::*;
 
   // job timing, cycles after issue
-  localparam int PI_LAST = 85;
-  localparam int PI_VREF = 72;
+  localparam int PI_LAST = 92;
+  localparam int PI_VREF = 84;
   localparam int SHORT_LAST = 4;
   localparam int PRM_FIRST_READ = 2;
 

@@ -3,4 +3,5 @@ rtl/dp/sid_dp_seed.sv
 rtl/dp/sid_dp_norm.sv
 rtl/dp/sid_dp_rom.sv
 rtl/dp/sid_dp_mul.sv
+rtl/dp/sid_dp_alu.sv
 rtl/dp/sid_dp.sv

@@ -14,6 +14,7 @@ module sid_dp
 
   localparam int SOURCES = 1 << SRC_W;
   localparam int REF_SHIFT = FRAC_W - (Q15_W - 1);
+  localparam int ROUND_VALUE = 1 << (GUARD_W - 1);
   localparam sid_wide_t ONE_VALUE = 1 << FRAC_W;
   localparam sid_wide_t THREE_HALVES_VALUE = 3 << (FRAC_W - 1);
   localparam sid_wide_t TWO_VALUE = 1 << (FRAC_W + 1);
@@ -21,12 +22,6 @@ module sid_dp
   localparam sid_wide_t SQ_MIN_VALUE = 1 << (FRAC_W - 24);
   localparam int TRIG_LOW_EXP = OPERAND_W - 1 - (TRIG_W - 2);
   localparam int TRIG_HIGH_EXP = TRIG_LOW_EXP + LOW_W;
-  localparam logic signed [WINDOW_W-1:0] WIDE_MAX = {
-    {(WINDOW_W - WIDE_W + 1) {1'b0}}, {(WIDE_W - 1) {1'b1}}
-  };
-  localparam logic signed [WINDOW_W-1:0] WIDE_MIN = {
-    {(WINDOW_W - WIDE_W + 1) {1'b1}}, {(WIDE_W - 1) {1'b0}}
-  };
 
   typedef enum logic [1:0] {
     SEQ_IDLE,
@@ -38,6 +33,7 @@ module sid_dp
   sid_dp_seq_e seq_q;
   sid_dp_pc_t pc_q;
   sid_dp_pc_t entry;
+  sid_dp_instr_t fetched;
   sid_dp_instr_t instr;
   logic accept;
   logic running;
@@ -64,77 +60,78 @@ module sid_dp
   sid_wide_t vlast_d_q[NUM_AXES];
   sid_wide_t vlast_q_q[NUM_AXES];
   sid_wide_t scratch_q[SCRATCH_REGS];
+  sid_wide_t scratch_next[SCRATCH_REGS];
+  sid_wide_t int_d_next;
+  sid_wide_t int_q_next;
+  sid_wide_t vlast_d_next;
+  sid_wide_t vlast_q_next;
 
-  // operand stage
+  // operand select stage
   sid_prm_words_t prm;
   // only ff_enable of the mode word matters to the datapath
   /* verilator lint_off UNUSEDSIGNAL */
   sid_prm_mode_t mode;
   /* verilator lint_on UNUSEDSIGNAL */
   sid_wide_t source_value[SOURCES];
+  sid_wide_t sample_value[CH_PER_AXIS];
   logic kill_product;
   sid_dp_src_t c_source;
+  sid_wide_t a_value;
   sid_wide_t b_value;
+  sid_dp_operand_t b_direct;
+
+  sid_wide_t sel_a_q;
+  sid_wide_t sel_b_q;
+  logic [LEAD_W-1:0] b_lead;
+  logic [LEAD_W-1:0] sel_lead_q;
+  logic [WIDE_W-1:0] sel_lead_onehot_q;
+  sid_dp_operand_t sel_b_direct_q;
+  sid_dp_bsel_e sel_b_sel_q;
+  logic sel_kill_q;
+  sid_dp_shift_t sel_shift_q;
+  sid_wide_t sel_c_q;
+  sid_wide_t sel_d_q;
+  logic sel_neg_p_q;
+  logic sel_neg_c_q;
+  sid_dp_limit_e sel_limit_q;
+  sid_dp_src_t sel_dst_q;
+  sid_dp_flag_e sel_flag_q;
+  logic sel_valid_q;
+
+  // normaliser stage
   sid_dp_operand_t b_norm;
   sid_dp_operand_t b_recip;
   sid_dp_operand_t b_rsqrt;
   sid_dp_operand_t b_square;
   sid_dp_operand_t b_operand;
-  sid_wide_t a_value;
   logic isolate;
+  sid_dp_sum_t addend;
 
-  // pipeline registers
   sid_dp_mant_t op_a_high_q;
   sid_dp_mant_t op_a_low_q;
   sid_dp_mant_t op_b_q;
   logic signed [SHIFT_W:0] op_shift_q;
-  sid_wide_t op_c_q;
+  sid_dp_sum_t op_addend_q;
   sid_wide_t op_d_q;
   logic op_neg_p_q;
-  logic op_neg_c_q;
   sid_dp_limit_e op_limit_q;
   sid_dp_src_t op_dst_q;
   sid_dp_flag_e op_flag_q;
   logic op_valid_q;
 
-  logic signed [SHIFT_W:0] m1_shift_q;
-  sid_wide_t m1_c_q;
-  sid_wide_t m1_d_q;
-  logic m1_neg_p_q;
-  logic m1_neg_c_q;
-  sid_dp_limit_e m1_limit_q;
-  sid_dp_src_t m1_dst_q;
-  sid_dp_flag_e m1_flag_q;
-  logic m1_valid_q;
-
-  sid_dp_product_t product_high;
-  sid_dp_product_t product_low;
-  sid_dp_window_t m2_high_q;
-  sid_dp_window_t m2_low_q;
-  sid_wide_t m2_c_q;
-  sid_wide_t m2_d_q;
-  logic m2_neg_p_q;
-  logic m2_neg_c_q;
-  sid_dp_limit_e m2_limit_q;
-  sid_dp_src_t m2_dst_q;
-  sid_dp_flag_e m2_flag_q;
-  logic m2_valid_q;
-
-  sid_dp_sum_t sum;
-  sid_dp_sum_t difference;
-  sid_dp_sum_t ad_sum_q;
-  logic ad_below_q;
-  logic ad_above_q;
-  sid_wide_t ad_d_q;
-  sid_dp_limit_e ad_limit_q;
-  sid_dp_src_t ad_dst_q;
-  sid_dp_flag_e ad_flag_q;
-  logic ad_valid_q;
-
-  logic signed [WINDOW_W-1:0] rounded;
-  sid_wide_t saturated;
+  // arithmetic, multiply to limiter
   sid_wide_t result;
   logic limited;
+  sid_dp_src_t result_dst;
+  sid_dp_flag_e result_flag;
+  logic result_valid;
+
+  // write back stage
+  sid_wide_t wb_result_q;
+  sid_dp_src_t wb_dst_q;
+  logic wb_valid_q;
+  logic wb_limited_q;
+  sid_dp_flag_e wb_flag_q;
 
   // outputs
   logic [NUM_AXES-1:0] vref_valid_q;
@@ -169,7 +166,7 @@ module sid_dp
 
   sid_dp_rom u_rom (
       .pc_i(pc_q),
-      .instr_o(instr)
+      .instr_o(fetched)
   );
 
   // an issue while busy, done cycle included, is ignored
@@ -191,7 +188,10 @@ module sid_dp
             pc_q  <= entry;
           end
         end
-        SEQ_LAUNCH: seq_q <= SEQ_RUN;
+        SEQ_LAUNCH: begin
+          seq_q <= SEQ_RUN;
+          pc_q  <= pc_q + 1'b1;
+        end
         SEQ_RUN: begin
           pc_q <= pc_q + 1'b1;
           if (instr.ctl == CTL_FINISH || instr.ctl == CTL_REPORT) begin
@@ -201,6 +201,15 @@ module sid_dp
         end
         default: seq_q <= SEQ_IDLE;
       endcase
+    end
+  end
+
+  // fetched instruction, the launch cycle fetches the entry word
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      instr <= NOP;
+    end else begin
+      instr <= fetched;
     end
   end
 
@@ -254,16 +263,12 @@ module sid_dp
       source_value[s] = '0;
     end
     for (int r = 0; r < SCRATCH_REGS; r++) begin
-      source_value[r] = scratch_q[r];
+      source_value[r] = scratch_next[r];
     end
-    source_value[SRC_INT_D]   = int_d_q[axis_q];
-    source_value[SRC_INT_Q]   = int_q_q[axis_q];
-    source_value[SRC_VLAST_D] = vlast_d_q[axis_q];
-    source_value[SRC_VLAST_Q] = vlast_q_q[axis_q];
-    for (int c = 0; c < CH_PER_AXIS; c++) begin
-      source_value[int'(SRC_SAMPLE0)+c] = WIDE_W'(sample_q[c]) -
-          WIDE_W'($signed(prm[PRM_OFFSET0+c][SAMPLE_W-1:0]));
-    end
+    source_value[SRC_INT_D] = int_d_next;
+    source_value[SRC_INT_Q] = int_q_next;
+    source_value[SRC_VLAST_D] = vlast_d_next;
+    source_value[SRC_VLAST_Q] = vlast_q_next;
     source_value[SRC_SIN_PARK] = sin_park_q;
     source_value[SRC_COS_PARK] = cos_park_q;
     source_value[SRC_SIN_OUT] = sin_out_q;
@@ -277,6 +282,14 @@ module sid_dp
     source_value[SRC_THREE_HALVES] = THREE_HALVES_VALUE;
     source_value[SRC_TWO] = TWO_VALUE;
     source_value[SRC_SQ_MIN] = SQ_MIN_VALUE;
+  end
+
+  // samples less their offsets, read as operand a only, so that the subtraction stays off the
+  // normaliser path
+  always_comb begin
+    for (int c = 0; c < CH_PER_AXIS; c++) begin
+      sample_value[c] = WIDE_W'(sample_q[c]) - WIDE_W'($signed(prm[PRM_OFFSET0+c][SAMPLE_W-1:0]));
+    end
   end
 
   // predicates
@@ -314,43 +327,111 @@ module sid_dp
     endcase
   end
 
-  // normalized value and newton-raphson seeds
-  assign b_value = source_value[instr.b_index];
+  // operand a, samples less their offsets
+  always_comb begin
+    a_value = source_value[instr.a];
+    for (int c = 0; c < CH_PER_AXIS; c++) begin
+      if (instr.a == SRC_SAMPLE0 + SRC_W'(c)) begin
+        a_value = sample_value[c];
+      end
+    end
+  end
 
-  sid_dp_norm u_norm (
-      .value_i (b_value),
-      .norm_o  (b_norm),
-      .recip_o (b_recip),
-      .rsqrt_o (b_rsqrt),
-      .square_o(b_square)
-  );
+  // operand b, a value to normalise passes raw with its count of sign bits, also decoded so
+  // that the normaliser shifts without a wide select net
+  assign b_value = source_value[instr.b_index];
+  assign b_lead  = sign_bits(b_value);
 
   always_comb begin
-    b_operand = '{mant: '0, exp: '0};
+    b_direct = '{mant: '0, exp: '0};
     unique case (instr.b_sel)
       B_PRM: begin
-        b_operand.mant = coef(prm[instr.b_index[4:0]]).mant;
-        b_operand.exp  = coef(prm[instr.b_index[4:0]]).exp;
+        b_direct.mant = coef(prm[instr.b_index[4:0]]).mant;
+        b_direct.exp  = coef(prm[instr.b_index[4:0]]).exp;
       end
-      B_CONST: b_operand = const_coef(instr.b_index);
+      B_CONST: b_direct = const_coef(instr.b_index);
       B_TRIG_HI: begin
-        b_operand.mant = b_value[WIDE_W-1-:OPERAND_W];
-        b_operand.exp  = EXP_W'(TRIG_HIGH_EXP);
+        b_direct.mant = b_value[WIDE_W-1-:OPERAND_W];
+        b_direct.exp  = EXP_W'(TRIG_HIGH_EXP);
       end
       B_TRIG_LO: begin
-        b_operand.mant = OPERAND_W'(b_value[LOW_W-1:0]);
-        b_operand.exp  = EXP_W'(TRIG_LOW_EXP);
+        b_direct.mant = OPERAND_W'(b_value[LOW_W-1:0]);
+        b_direct.exp  = EXP_W'(TRIG_LOW_EXP);
       end
-      B_NORM: b_operand = b_norm;
-      B_RECIP: b_operand = b_recip;
-      B_RSQRT: b_operand = b_rsqrt;
-      B_RSQRT_SQ: b_operand = b_square;
       default: ;
     endcase
   end
 
-  assign a_value = source_value[instr.a];
-  assign isolate = pm.isolate_dp || !issue_op;
+  // operand select registers, cleared on a slot without an instruction
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      sel_a_q <= '0;
+      sel_b_q <= '0;
+      sel_lead_q <= '0;
+      sel_lead_onehot_q <= '0;
+      sel_b_direct_q <= '{mant: '0, exp: '0};
+      sel_b_sel_q <= B_ZERO;
+      sel_kill_q <= 1'b0;
+      sel_shift_q <= '0;
+      sel_c_q <= '0;
+      sel_d_q <= '0;
+      sel_neg_p_q <= 1'b0;
+      sel_neg_c_q <= 1'b0;
+      sel_limit_q <= LIMIT_NONE;
+      sel_dst_q <= SRC_ZERO;
+      sel_flag_q <= FLAG_NONE;
+      sel_valid_q <= 1'b0;
+    end else begin
+      sel_a_q <= issue_op ? a_value : '0;
+      sel_b_q <= issue_op ? b_value : '0;
+      sel_lead_q <= b_lead;
+      sel_lead_onehot_q <= {{(WIDE_W - 1) {1'b0}}, 1'b1} << b_lead;
+      sel_b_direct_q <= b_direct;
+      sel_b_sel_q <= instr.b_sel;
+      sel_kill_q <= kill_product;
+      sel_shift_q <= instr.shift;
+      sel_c_q <= source_value[c_source];
+      sel_d_q <= source_value[instr.d];
+      sel_neg_p_q <= instr.neg_p;
+      sel_neg_c_q <= instr.neg_c;
+      sel_limit_q <= instr.limit;
+      sel_dst_q <= instr.dst;
+      sel_flag_q <= instr.flag;
+      sel_valid_q <= issue_op;
+    end
+  end
+
+  // normalised value and newton-raphson seeds
+  sid_dp_norm u_norm (
+      .value_i(sel_b_q),
+      .lead_i(sel_lead_q),
+      .lead_onehot_i(sel_lead_onehot_q),
+      .norm_o(b_norm),
+      .recip_o(b_recip),
+      .rsqrt_o(b_rsqrt),
+      .square_o(b_square)
+  );
+
+  always_comb begin
+    unique case (sel_b_sel_q)
+      B_NORM: b_operand = b_norm;
+      B_RECIP: b_operand = b_recip;
+      B_RSQRT: b_operand = b_rsqrt;
+      B_RSQRT_SQ: b_operand = b_square;
+      default: b_operand = sel_b_direct_q;
+    endcase
+  end
+
+  assign isolate = pm.isolate_dp || !sel_valid_q;
+
+  // addend in the adder window, a negated product owes the adder two ones
+  always_comb begin
+    addend = SUM_W'(sel_c_q) <<< GUARD_W;
+    if (sel_neg_c_q) begin
+      addend = -addend;
+    end
+    addend = addend + SUM_W'(sel_neg_p_q ? 2 * ROUND_VALUE : ROUND_VALUE);
+  end
 
   // operand registers, multiplier inputs isolated
   always_ff @(posedge clk_i) begin
@@ -359,146 +440,81 @@ module sid_dp
       op_a_low_q <= '0;
       op_b_q <= '0;
       op_shift_q <= '0;
-      op_c_q <= '0;
+      op_addend_q <= '0;
       op_d_q <= '0;
       op_neg_p_q <= 1'b0;
-      op_neg_c_q <= 1'b0;
       op_limit_q <= LIMIT_NONE;
       op_dst_q <= SRC_ZERO;
       op_flag_q <= FLAG_NONE;
       op_valid_q <= 1'b0;
     end else begin
-      op_a_high_q <= isolate ? '0 : a_value[WIDE_W-1:LOW_W];
-      op_a_low_q <= isolate ? '0 : OPERAND_W'(a_value[LOW_W-1:0]);
-      op_b_q <= (isolate || kill_product) ? '0 : b_operand.mant;
-      op_shift_q <= (SHIFT_W + 1)'(b_operand.exp) + (SHIFT_W + 1)'(instr.shift);
-      op_c_q <= source_value[c_source];
-      op_d_q <= source_value[instr.d];
-      op_neg_p_q <= instr.neg_p;
-      op_neg_c_q <= instr.neg_c;
-      op_limit_q <= instr.limit;
-      op_dst_q <= instr.dst;
-      op_flag_q <= instr.flag;
-      op_valid_q <= issue_op;
+      op_a_high_q <= isolate ? '0 : sel_a_q[WIDE_W-1:LOW_W];
+      op_a_low_q <= isolate ? '0 : OPERAND_W'(sel_a_q[LOW_W-1:0]);
+      op_b_q <= (isolate || sel_kill_q) ? '0 : b_operand.mant;
+      op_shift_q <= (SHIFT_W + 1)'(b_operand.exp) + (SHIFT_W + 1)'(sel_shift_q);
+      op_addend_q <= addend;
+      op_d_q <= sel_d_q;
+      op_neg_p_q <= sel_neg_p_q;
+      op_limit_q <= sel_limit_q;
+      op_dst_q <= sel_dst_q;
+      op_flag_q <= sel_flag_q;
+      op_valid_q <= sel_valid_q;
     end
   end
 
-  // multipliers, the high and low parts of a against b
-  sid_dp_mul u_mul_high (
+  sid_dp_alu u_alu (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .a_i(op_a_high_q),
+      .a_high_i(op_a_high_q),
+      .a_low_i(op_a_low_q),
       .b_i(op_b_q),
-      .product_o(product_high)
+      .shift_i(op_shift_q),
+      .addend_i(op_addend_q),
+      .d_i(op_d_q),
+      .neg_p_i(op_neg_p_q),
+      .limit_i(op_limit_q),
+      .dst_i(op_dst_q),
+      .flag_i(op_flag_q),
+      .valid_i(op_valid_q),
+      .result_o(result),
+      .limited_o(limited),
+      .dst_o(result_dst),
+      .flag_o(result_flag),
+      .valid_o(result_valid)
   );
 
-  sid_dp_mul u_mul_low (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .a_i(op_a_low_q),
-      .b_i(op_b_q),
-      .product_o(product_low)
-  );
-
+  // write back, registered so that the result does not drive the files in its own cycle
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      m1_shift_q <= '0;
-      m1_c_q <= '0;
-      m1_d_q <= '0;
-      m1_neg_p_q <= 1'b0;
-      m1_neg_c_q <= 1'b0;
-      m1_limit_q <= LIMIT_NONE;
-      m1_dst_q <= SRC_ZERO;
-      m1_flag_q <= FLAG_NONE;
-      m1_valid_q <= 1'b0;
+      wb_result_q <= '0;
+      wb_dst_q <= SRC_ZERO;
+      wb_valid_q <= 1'b0;
+      wb_limited_q <= 1'b0;
+      wb_flag_q <= FLAG_NONE;
     end else begin
-      m1_shift_q <= op_shift_q;
-      m1_c_q <= op_c_q;
-      m1_d_q <= op_d_q;
-      m1_neg_p_q <= op_neg_p_q;
-      m1_neg_c_q <= op_neg_c_q;
-      m1_limit_q <= op_limit_q;
-      m1_dst_q <= op_dst_q;
-      m1_flag_q <= op_flag_q;
-      m1_valid_q <= op_valid_q;
+      wb_result_q <= result;
+      wb_dst_q <= result_dst;
+      wb_valid_q <= result_valid;
+      wb_limited_q <= limited;
+      wb_flag_q <= result_flag;
     end
   end
 
-  // exponent shifter, both products into the adder window
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      m2_high_q <= '0;
-      m2_low_q <= '0;
-      m2_c_q <= '0;
-      m2_d_q <= '0;
-      m2_neg_p_q <= 1'b0;
-      m2_neg_c_q <= 1'b0;
-      m2_limit_q <= LIMIT_NONE;
-      m2_dst_q <= SRC_ZERO;
-      m2_flag_q <= FLAG_NONE;
-      m2_valid_q <= 1'b0;
-    end else begin
-      m2_high_q <= place(product_high, m1_shift_q + (SHIFT_W + 1)'(LOW_W + GUARD_W));
-      m2_low_q <= place(product_low, m1_shift_q + (SHIFT_W + 1)'(GUARD_W));
-      m2_c_q <= m1_c_q;
-      m2_d_q <= m1_d_q;
-      m2_neg_p_q <= m1_neg_p_q;
-      m2_neg_c_q <= m1_neg_c_q;
-      m2_limit_q <= m1_limit_q;
-      m2_dst_q <= m1_dst_q;
-      m2_flag_q <= m1_flag_q;
-      m2_valid_q <= m1_valid_q;
-    end
-  end
-
-  // adder, with the limit compared in parallel
+  // the files are read as written at the end of the cycle, so a result is read in the
+  // cycle of its write
   always_comb begin
-    sid_dp_sum_t products;
-    sid_dp_sum_t addend;
-    products = SUM_W'(m2_high_q) + SUM_W'(m2_low_q);
-    addend = SUM_W'(m2_c_q) <<< GUARD_W;
-    sum = (m2_neg_p_q ? -products : products) + (m2_neg_c_q ? -addend : addend) +
-        SUM_W'(1 << (GUARD_W - 1));
-    difference = sum - (SUM_W'(m2_d_q) <<< GUARD_W);
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      ad_sum_q <= '0;
-      ad_below_q <= 1'b0;
-      ad_above_q <= 1'b0;
-      ad_d_q <= '0;
-      ad_limit_q <= LIMIT_NONE;
-      ad_dst_q <= SRC_ZERO;
-      ad_flag_q <= FLAG_NONE;
-      ad_valid_q <= 1'b0;
-    end else begin
-      ad_sum_q <= sum;
-      ad_below_q <= difference < 0;
-      ad_above_q <= difference >= SUM_W'(1 << GUARD_W);
-      ad_d_q <= m2_d_q;
-      ad_limit_q <= m2_limit_q;
-      ad_dst_q <= m2_dst_q;
-      ad_flag_q <= m2_flag_q;
-      ad_valid_q <= m2_valid_q;
+    for (int r = 0; r < SCRATCH_REGS; r++) begin
+      scratch_next[r] = scratch_q[r];
+      if (wb_valid_q && wb_dst_q == SRC_W'(r)) begin
+        scratch_next[r] = wb_result_q;
+      end
     end
+    int_d_next   = wb_valid_q && wb_dst_q == SRC_INT_D ? wb_result_q : int_d_q[axis_q];
+    int_q_next   = wb_valid_q && wb_dst_q == SRC_INT_Q ? wb_result_q : int_q_q[axis_q];
+    vlast_d_next = wb_valid_q && wb_dst_q == SRC_VLAST_D ? wb_result_q : vlast_d_q[axis_q];
+    vlast_q_next = wb_valid_q && wb_dst_q == SRC_VLAST_Q ? wb_result_q : vlast_q_q[axis_q];
   end
 
-  // limiter, a select
-  always_comb begin
-    rounded = WINDOW_W'(ad_sum_q >>> GUARD_W);
-    if (rounded > WIDE_MAX) begin
-      saturated = WIDE_MAX[WIDE_W-1:0];
-    end else if (rounded < WIDE_MIN) begin
-      saturated = WIDE_MIN[WIDE_W-1:0];
-    end else begin
-      saturated = rounded[WIDE_W-1:0];
-    end
-    limited = (ad_limit_q == LIMIT_MAX && ad_below_q) || (ad_limit_q == LIMIT_MIN && ad_above_q);
-    result  = limited ? ad_d_q : saturated;
-  end
-
-  // write back
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       for (int r = 0; r < SCRATCH_REGS; r++) begin
@@ -510,17 +526,14 @@ module sid_dp
         vlast_d_q[n] <= '0;
         vlast_q_q[n] <= '0;
       end
-    end else if (ad_valid_q) begin
-      if (ad_dst_q < SRC_W'(SCRATCH_REGS)) begin
-        scratch_q[ad_dst_q[REG_W-1:0]] <= result;
+    end else begin
+      for (int r = 0; r < SCRATCH_REGS; r++) begin
+        scratch_q[r] <= scratch_next[r];
       end
-      unique case (ad_dst_q)
-        SRC_INT_D: int_d_q[axis_q] <= result;
-        SRC_INT_Q: int_q_q[axis_q] <= result;
-        SRC_VLAST_D: vlast_d_q[axis_q] <= result;
-        SRC_VLAST_Q: vlast_q_q[axis_q] <= result;
-        default: ;
-      endcase
+      int_d_q[axis_q]   <= int_d_next;
+      int_q_q[axis_q]   <= int_q_next;
+      vlast_d_q[axis_q] <= vlast_d_next;
+      vlast_q_q[axis_q] <= vlast_q_next;
     end
   end
 
@@ -532,13 +545,13 @@ module sid_dp
       flags_q <= '0;
       flags_q[FLAG_BIT_INIT] <= job.init;
       flags_q[FLAG_BIT_HOLD] <= job.hold;
-    end else if (ad_valid_q) begin
+    end else if (wb_valid_q) begin
       // the circle limits when the minimum keeps the product, below one
-      if (ad_flag_q == FLAG_LIMIT) begin
-        flags_q[FLAG_BIT_LIMIT] <= !limited;
+      if (wb_flag_q == FLAG_LIMIT) begin
+        flags_q[FLAG_BIT_LIMIT] <= !wb_limited_q;
       end
-      if (ad_flag_q == FLAG_VDC) begin
-        flags_q[FLAG_BIT_VDC] <= limited;
+      if (wb_flag_q == FLAG_VDC) begin
+        flags_q[FLAG_BIT_VDC] <= wb_limited_q;
       end
     end
   end
@@ -557,8 +570,8 @@ module sid_dp
       if (running && instr.ctl == CTL_EMIT && !hold_q) begin
         vref_valid_q[axis_q] <= 1'b1;
         vref_law_q[axis_q] <= law_q;
-        v_alpha_q[axis_q] <= round_q15(scratch_q[R_VA[REG_W-1:0]]);
-        v_beta_q[axis_q] <= round_q15(scratch_q[R_VB[REG_W-1:0]]);
+        v_alpha_q[axis_q] <= round_q15(scratch_next[R_VA[REG_W-1:0]]);
+        v_beta_q[axis_q] <= round_q15(scratch_next[R_VB[REG_W-1:0]]);
       end
     end
   end
@@ -576,12 +589,12 @@ module sid_dp
   end
 
   // status and record
-  assign report_id = round_q15(scratch_q[R_ID[REG_W-1:0]]);
-  assign report_iq = round_q15(scratch_q[R_IQ[REG_W-1:0]]);
-  assign report_vd = round_q15(scratch_q[R_MLD[REG_W-1:0]]);
-  assign report_vq = round_q15(scratch_q[R_MLQ[REG_W-1:0]]);
-  assign report_alpha = round_q15(scratch_q[R_VA[REG_W-1:0]]);
-  assign report_beta = round_q15(scratch_q[R_VB[REG_W-1:0]]);
+  assign report_id = round_q15(scratch_next[R_ID[REG_W-1:0]]);
+  assign report_iq = round_q15(scratch_next[R_IQ[REG_W-1:0]]);
+  assign report_vd = round_q15(scratch_next[R_MLD[REG_W-1:0]]);
+  assign report_vq = round_q15(scratch_next[R_MLQ[REG_W-1:0]]);
+  assign report_alpha = round_q15(scratch_next[R_VA[REG_W-1:0]]);
+  assign report_beta = round_q15(scratch_next[R_VB[REG_W-1:0]]);
   assign report_flags = flags_q;
   assign count_next = count_q[axis_q] + 1'b1;
 
@@ -618,7 +631,7 @@ module sid_dp
         status_q[axis_q][DP_ST_VD] <= WIDE_W'(report_vd);
         status_q[axis_q][DP_ST_VQ] <= WIDE_W'(report_vq);
         status_q[axis_q][DP_ST_VALPHA_BETA] <= {report_beta, report_alpha};
-        status_q[axis_q][DP_ST_VDC] <= scratch_q[R_V[REG_W-1:0]];
+        status_q[axis_q][DP_ST_VDC] <= scratch_next[R_V[REG_W-1:0]];
         status_q[axis_q][DP_ST_FLAGS] <= WIDE_W'({law_q, report_flags});
         status_q[axis_q][DP_ST_COUNT] <= count_next;
       end

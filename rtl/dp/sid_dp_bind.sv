@@ -10,9 +10,10 @@ bind sid_dp sid_dp_checker u_sid_dp_checker (
     .hold(hold_q),
     .running(running),
     .issue_op(issue_op),
+    .select_valid(sel_valid_q),
     .instr(instr),
     .op_a_high(op_a_high_q),
     .op_a_low(op_a_low_q),
     .op_b(op_b_q),
-    .write_valid(ad_valid_q)
+    .write_valid(wb_valid_q)
 );

@@ -15,6 +15,7 @@ module sid_dp_checker
     input logic hold,
     input logic running,
     input logic issue_op,
+    input logic select_valid,
     // only the source, destination and control fields are checked
     /* verilator lint_off UNUSEDSIGNAL */
     input sid_dp_instr_t instr,
@@ -25,7 +26,7 @@ module sid_dp_checker
     input logic write_valid
 );
 
-  localparam int WRITE_LATENCY = 5;
+  localparam int WRITE_LATENCY = 6;
   localparam int TRACKED = 1 << SRC_W;
 
   logic accepted;
@@ -121,7 +122,7 @@ module sid_dp_checker
   else $error("busy without a job");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (isolate_dp || !issue_op) |=> op_a_high == '0 && op_a_low == '0 && op_b == '0)
+                   (isolate_dp || !select_valid) |=> op_a_high == '0 && op_a_low == '0 && op_b == '0)
   else $error("multiplier operands not isolated");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(vref_valid))

@@ -9,29 +9,39 @@ module sid_dp_mul
     output sid_dp_product_t product_o
 );
 
-  localparam int SPLIT = OPERAND_W / 2;
-  localparam int PARTIAL_W = OPERAND_W + SPLIT + 1;
+  localparam int PARTS = 6;
+  localparam int PART_W = OPERAND_W / PARTS;
+  localparam int PARTIAL_W = OPERAND_W + PART_W + 1;
 
-  logic signed [PARTIAL_W-1:0] partial_low;
-  logic signed [PARTIAL_W-1:0] partial_high;
-  logic signed [PARTIAL_W-1:0] partial_low_q;
-  logic signed [PARTIAL_W-1:0] partial_high_q;
+  logic signed [PARTIAL_W-1:0] partial  [PARTS];
+  logic signed [PARTIAL_W-1:0] partial_q[PARTS];
 
-  // stage 1, partial products of the low and high halves of b
-  assign partial_low  = a_i * $signed({1'b0, b_i[SPLIT-1:0]});
-  assign partial_high = a_i * $signed(b_i[OPERAND_W-1:SPLIT]);
+  // stage 1, partial products of the parts of b, the top part signed
+  always_comb begin
+    for (int k = 0; k < PARTS - 1; k++) begin
+      partial[k] = a_i * $signed({1'b0, b_i[k*PART_W+:PART_W]});
+    end
+    partial[PARTS-1] = a_i * $signed(b_i[OPERAND_W-1-:PART_W]);
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      partial_low_q  <= '0;
-      partial_high_q <= '0;
+      for (int k = 0; k < PARTS; k++) begin
+        partial_q[k] <= '0;
+      end
     end else begin
-      partial_low_q  <= partial_low;
-      partial_high_q <= partial_high;
+      for (int k = 0; k < PARTS; k++) begin
+        partial_q[k] <= partial[k];
+      end
     end
   end
 
   // stage 2, final add
-  assign product_o = (PRODUCT_W'(partial_high_q) <<< SPLIT) + PRODUCT_W'(partial_low_q);
+  always_comb begin
+    product_o = '0;
+    for (int k = 0; k < PARTS; k++) begin
+      product_o = product_o + (PRODUCT_W'(partial_q[k]) <<< (k * PART_W));
+    end
+  end
 
 endmodule

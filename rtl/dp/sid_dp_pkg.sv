@@ -3,7 +3,7 @@ package sid_dp_pkg;
   import sid_pkg::*;
 
   // pipeline widths
-  localparam int PC_W = 7;
+  localparam int PC_W = 8;
   localparam int SRC_W = 6;
   localparam int EXP_W = 6;
   localparam int SHIFT_W = 8;
@@ -13,6 +13,9 @@ package sid_dp_pkg;
   localparam int WINDOW_W = 44;
   localparam int GUARD_W = 2;
   localparam int SUM_W = WINDOW_W + 2;
+  localparam int SPLIT_W = 15;
+  localparam int UPPER_W = SUM_W - SPLIT_W;
+  localparam int LEAD_W = 5;
   localparam int SEED_W = 17;
   localparam int RECIP_INDEX_W = 8;
   localparam int RSQRT_INDEX_W = 9;
@@ -29,6 +32,7 @@ package sid_dp_pkg;
   typedef logic signed [PRODUCT_W-1:0] sid_dp_product_t;
   typedef logic signed [WINDOW_W-1:0] sid_dp_window_t;
   typedef logic signed [SUM_W-1:0] sid_dp_sum_t;
+  typedef logic signed [UPPER_W-1:0] sid_dp_upper_t;
 
   // operand B: mantissa and exponent, value = mant * 2^(exp - 17)
   typedef struct packed {
@@ -37,10 +41,10 @@ package sid_dp_pkg;
   } sid_dp_operand_t;
 
   // program entry points
-  localparam sid_dp_pc_t PC_PI = 7'd0;
-  localparam sid_dp_pc_t PC_DEADBEAT = 7'd88;
-  localparam sid_dp_pc_t PC_HYST = 7'd104;
-  localparam sid_dp_pc_t PC_PREPARE = 7'd120;
+  localparam sid_dp_pc_t PC_PI = 8'd0;
+  localparam sid_dp_pc_t PC_DEADBEAT = 8'd96;
+  localparam sid_dp_pc_t PC_HYST = 8'd192;
+  localparam sid_dp_pc_t PC_PREPARE = 8'd224;
 
   // sources, codes below SCRATCH_REGS are scratch registers
   localparam sid_dp_src_t SRC_ZERO = 6'd32;
@@ -276,34 +280,60 @@ package sid_dp_pkg;
     return rounded[Q15_W-1:0];
   endfunction
 
-  // product placed in the adder window, bit 0 weighs 2^-2 of the result lsb
+  // redundant sign bits, from the highest pair of neighbouring bits that differ
+  function automatic logic [LEAD_W-1:0] sign_bits(input sid_wide_t value);
+    logic [LEAD_W-1:0] count;
+    count = LEAD_W'(WIDE_W - 1);
+    for (int i = 0; i < WIDE_W - 1; i++) begin
+      if (value[i] != value[i+1]) begin
+        count = LEAD_W'(WIDE_W - 2 - i);
+      end
+    end
+    return count;
+  endfunction
+
+  // placement of a product in the adder window, decoded a stage ahead of the product: a product
+  // p lands as {p, 44 zeros} shifted right by right, and it saturates when beyond is set or when
+  // one of its neighbouring bit pairs under mask differs
+  localparam int RIGHT_W = 7;
+  localparam int PAIRS_W = PRODUCT_W - 1;
+
+  typedef struct packed {
+    logic beyond;
+    logic [RIGHT_W-1:0] right;
+    logic [PAIRS_W-1:0] mask;
+  } sid_dp_place_t;
+
+  function automatic sid_dp_place_t place_control(input logic signed [SHIFT_W:0] amount);
+    sid_dp_place_t placement;
+    placement.beyond = amount >= (SHIFT_W + 1)'(WINDOW_W);
+    if (amount >= -(SHIFT_W + 1)'(PRODUCT_W)) begin
+      placement.right = RIGHT_W'((SHIFT_W + 1)'(WINDOW_W) - amount);
+    end else begin
+      placement.right = RIGHT_W'(WINDOW_W + PRODUCT_W);
+    end
+    for (int i = 0; i < PAIRS_W; i++) begin
+      placement.mask[i] = amount > (SHIFT_W + 1)'(WINDOW_W - 2 - i) && !placement.beyond;
+    end
+    return placement;
+  endfunction
+
   function automatic sid_dp_window_t place(input sid_dp_product_t product,
-                                           input logic signed [SHIFT_W:0] amount);
-    logic signed [WINDOW_W+PRODUCT_W-1:0] extended;
-    logic [SHIFT_W:0] magnitude;
-    extended = (WINDOW_W + PRODUCT_W)'(product);
-    if (amount >= 0) begin
-      if (product == '0) begin
-        return '0;
-      end
-      if (amount >= (SHIFT_W + 1)'(WINDOW_W)) begin
-        return product[PRODUCT_W-1] ? {1'b1, {(WINDOW_W - 1) {1'b0}}}
-                                    : {1'b0, {(WINDOW_W - 1) {1'b1}}};
-      end
-      extended = extended <<< amount;
-      if (extended[WINDOW_W+PRODUCT_W-1:WINDOW_W-1] != '0 &&
-          extended[WINDOW_W+PRODUCT_W-1:WINDOW_W-1] != '1) begin
-        return product[PRODUCT_W-1] ? {1'b1, {(WINDOW_W - 1) {1'b0}}}
-                                    : {1'b0, {(WINDOW_W - 1) {1'b1}}};
-      end
-      return extended[WINDOW_W-1:0];
+                                           input sid_dp_place_t placement);
+    sid_dp_window_t shifted;
+    logic [PAIRS_W-1:0] pairs;
+    sid_dp_window_t limit;
+    shifted = WINDOW_W'($signed({product, {WINDOW_W{1'b0}}}) >>> placement.right);
+    pairs = product[PRODUCT_W-1:1] ^ product[PRODUCT_W-2:0];
+    limit = product[PRODUCT_W-1] ? {1'b1, {(WINDOW_W - 1) {1'b0}}}
+                                 : {1'b0, {(WINDOW_W - 1) {1'b1}}};
+    if (placement.beyond) begin
+      return product == '0 ? '0 : limit;
     end
-    magnitude = -amount;
-    if (magnitude >= (SHIFT_W + 1)'(PRODUCT_W)) begin
-      return {WINDOW_W{product[PRODUCT_W-1]}};
+    if ((pairs & placement.mask) != '0) begin
+      return limit;
     end
-    extended = extended >>> magnitude;
-    return extended[WINDOW_W-1:0];
+    return shifted;
   endfunction
 
 endpackage
