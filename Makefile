@@ -47,7 +47,7 @@ mutants:
 	python3 dv/mutants/run.py --jobs $(JOBS) $(if $(UNITS),--units $(UNITS))
 
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_RUNS := sched-safety sched-progress cordic-order cordic-bound prot-gates pm-enables
+FORMAL_RUNS := sched-safety sched-pick sched-progress cordic-queue prot-gates pm-enables
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_RUNS))
 
 .PHONY: formal $(FORMAL_TARGETS)
@@ -59,3 +59,13 @@ $(FORMAL_TARGETS): formal-%:
 	TMPDIR=/tmp sby -f formal/sid_$(word 1,$(subst -, ,$*)).sby -d $(FORMAL_DIR)/$* $(word 2,$(subst -, ,$*)) \
 		>$(FORMAL_DIR)/$*.log 2>&1 || { tail -n 20 $(FORMAL_DIR)/$*.log; exit 1; }
 	@grep -E 'DONE|summary: (engine|Elapsed clock)' $(FORMAL_DIR)/$*.log
+
+# equivalence proofs of surviving mutants, outside the per-landing run
+.PHONY: mutants-equiv
+mutants-equiv:
+	TMPDIR=/tmp python3 dv/mutants/equiv.py
+
+# line and branch coverage of the RTL from the Verilator runs of the test list
+.PHONY: coverage
+coverage:
+	python3 dv/coverage.py --seed $(SEED) --jobs $(JOBS) --build $(BUILD)/coverage

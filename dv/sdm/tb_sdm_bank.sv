@@ -300,12 +300,17 @@ module tb_sdm_bank;
     end
     total = test_errors + u_model.error_total + (watchdog ? 1 : 0);
     for (int k = 0; k < u_model.NUM_KINDS; k++) begin
-      if (u_model.errors[k] != 0) $display("model: %0d errors of kind %0d", u_model.errors[k], k);
+      if (u_model.errors[k] != 0)
+        $display("model: %0d errors of kind %s", u_model.errors[k], u_model.kind_name(k));
     end
     $display(
         "model: %0d errors, %0d data and %0d comparator outputs compared with lfilter, %0d gaps",
         u_model.error_total, u_model.lfilter_data_checked, u_model.lfilter_comp_checked,
         u_model.gap_count);
+    $display(
+        "model: %0d and %0d channel cycles in the zero windows of data and value, %0d zero data valids, %0d cycles of READY cleared before an output",
+        u_model.zero_window_data, u_model.zero_window_value, u_model.zero_valid_data,
+        u_model.ready_window_cleared);
     for (int a = 0; a < NUM_AXES; a++)
       $display(
           "axis %0d: %0d valids, %0d settled and %0d unsettled channel outputs, %0d losses, %0d comparator valids",

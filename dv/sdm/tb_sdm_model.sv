@@ -24,8 +24,6 @@ module tb_sdm_model
   localparam int COMP_BITS = 16;
   localparam longint DATA_MASK = (64'd1 << DATA_BITS) - 1;
   localparam longint COMP_MASK = (64'd1 << COMP_BITS) - 1;
-  localparam int NUM_KINDS = 12;
-
   typedef enum int {
     ERR_PIN,
     ERR_SAMPLE_VALID,
@@ -38,8 +36,21 @@ module tb_sdm_model
     ERR_FAULT,
     ERR_LOCK_EVENT,
     ERR_LFILTER,
-    ERR_STATUS
+    ERR_ST_SETTLED,
+    ERR_ST_ACTIVE,
+    ERR_ST_STUCK,
+    ERR_ST_READY,
+    ERR_ST_RUNNING,
+    ERR_ST_LOCKED,
+    ERR_ST_FAULT,
+    ERR_ST_LOSS,
+    ERR_ST_SETTING,
+    ERR_ST_DATA,
+    ERR_ST_COMP,
+    ERR_ST_RESERVED
   } err_kind_e;
+  localparam int NUM_KINDS = ERR_ST_RESERVED + 1;
+
 
   // run control, set by the testbench
   bit check_enable = 1'b0;
@@ -68,6 +79,10 @@ module tb_sdm_model
   int comp_valid_count[NUM_AXES];
   int lock_loss_count[NUM_AXES];
   int gap_count = 0;
+  int zero_window_data = 0;
+  int zero_window_value = 0;
+  int zero_valid_data = 0;
+  int ready_window_cleared = 0;
 
   // divider and capture
   int div_d;
@@ -135,7 +150,6 @@ module tb_sdm_model
   longint comp_out_value[NUM_AXES][CH];
   bit comp_out_ready[NUM_AXES][CH];
   bit comp_out_valid[NUM_AXES];
-  longint status_due[NUM_AXES];
 
   // predicted outputs of the next cycle
   bit p_pin[NUM_CH];
@@ -154,10 +168,16 @@ module tb_sdm_model
   bit p_lock_event[NUM_AXES];
   bit p_active[NUM_CH];
 
-  // the specification leaves data and value open from a channel's start, and value from a
-  // comparator restart, to the next output: not compared there
+  // data and value read zero from a channel's start, and value from a comparator restart,
+  // until the next output; an output registered while the channel was inactive shows zero
   bit data_defined[NUM_CH];
   bit value_defined[NUM_CH];
+
+  // status state: reset seen at the last edge, comparator ready per channel
+  bit p_reset;
+  bit p_ready[NUM_CH];
+  bit ready_held[NUM_CH];
+  bit sample_out_active[NUM_AXES][CH];
 
   // field helpers
   function automatic int clamp(input int value, input int low, input int high);
@@ -202,6 +222,12 @@ module tb_sdm_model
 
   function automatic bit threshold_low(input int axis, input int channel, input longint value);
     return value < longint'($signed(cfg.cfg[axis][4+channel][31:16]));
+  endfunction
+
+  function automatic string kind_name(input int kind);
+    err_kind_e named;
+    named = err_kind_e'(kind);
+    return named.name();
   endfunction
 
   task automatic report(input err_kind_e kind, input string text);
@@ -252,25 +278,27 @@ module tb_sdm_model
       data_defined[i] = 0;
       value_defined[i] = 0;
       p_active[i] = 0;
+      p_ready[i] = 0;
+      ready_held[i] = 1;
     end
+    p_reset = 1;
     for (int a = 0; a < NUM_AXES; a++) begin
       started[a] = 0;
       pending[a] = 0;
       first_forced[a] = 0;
       dec_q[a] = 0;
-      osr_r[a] = 0;
+      osr_r[a] = OSR_MIN;
       strobe_num[a] = 0;
       for (int j = 0; j < 3; j++) dec_hist[a][j] = -(64'd1 << 40);
       loss_run[a] = 0;
       losses[a] = 0;
       locked[a] = 0;
       cmp_q[a] = 0;
-      cmp_order[a] = 0;
-      cmp_osr[a] = 0;
+      cmp_order[a] = 1;
+      cmp_osr[a] = COMP_OSR_MIN;
       miss_m[a] = 0;
       sample_due[a] = -1;
       comp_due[a] = -1;
-      status_due[a] = -1;
       p_svalid[a] = 0;
       p_cvalid[a] = 0;
       p_clk_missing[a] = 0;
@@ -398,9 +426,9 @@ module tb_sdm_model
         longint data_now;
         longint value_now;
         active_now = cfg.axis_enable[a] && cfg.ch_enable[a][c] && pm.en_axis[a] && gate_g[a*CH+c];
-        data_now   = active_now ? p_sdata[a][c] : 0;
-        value_now  = active_now ? p_cvalue[a][c] : 0;
-        if ((!active_now || data_defined[a*CH+c]) && (sext(
+        data_now   = active_now && data_defined[a*CH+c] ? p_sdata[a][c] : 0;
+        value_now  = active_now && value_defined[a*CH+c] ? p_cvalue[a][c] : 0;
+        if ((sext(
                 longint'(sample.data[a][c]), DATA_BITS
             ) !== data_now || $isunknown(
                 sample.data[a][c]
@@ -430,7 +458,7 @@ module tb_sdm_model
                  sample.fault[a][c],
                  p_stuck[a*CH+c] | p_clk_missing[a]
                  ));
-        if ((!active_now || value_defined[a*CH+c]) && (sext(
+        if ((sext(
                 longint'(comp.value[a][c]), COMP_BITS
             ) !== value_now || $isunknown(
                 comp.value[a][c]
@@ -492,16 +520,15 @@ module tb_sdm_model
           if (p_settled[a][c]) settled_count[a]++;
           else if (p_active[a*CH+c]) unsettled_count[a]++;
           if (sample_request[a][c] >= 0 && cfg.axis_enable[a] && cfg.ch_enable[a][c] &&
-              pm.en_axis[a] && gate_g[a*CH+c])
+              pm.en_axis[a] && gate_g[a*CH+c] && data_defined[a*CH+c])
             request_design[sample_request[a][c]] = sext(longint'(sample.data[a][c]), DATA_BITS);
         end
-        status_due[a] = cycle + 1;
       end
       if (comp.valid[a] === 1'b1 && p_cvalid[a]) comp_valid_count[a]++;
       if (comp_shown[a]) begin
         for (int c = 0; c < CH; c++) begin
           if (comp_request[a][c] >= 0 && cfg.axis_enable[a] && cfg.ch_enable[a][c] &&
-              pm.en_axis[a] && gate_g[a*CH+c])
+              pm.en_axis[a] && gate_g[a*CH+c] && value_defined[a*CH+c])
             request_design[comp_request[a][c]] = sext(longint'(comp.value[a][c]), COMP_BITS);
         end
       end
@@ -528,54 +555,129 @@ module tb_sdm_model
     end
   endtask
 
-  // status words, one cycle after each valid
+  // status words, every cycle
   task automatic compare_status(input int a);
     sid_word_t state;
     sid_word_t setting;
-    state   = cfg.sdm_status[a][0];
+    sid_word_t expected_setting;
+    bit running_now;
+    state = cfg.sdm_status[a][0];
     setting = cfg.sdm_status[a][1];
+
+    // every bit is zero from the cycle after the first reset edge
+    running_now = (rst_ni || !p_reset) && cfg.axis_enable[a] && pm.en_axis[a];
+    for (int w = 0; w < ST_SDM_WORDS; w++) begin
+      if ($isunknown(cfg.sdm_status[a][w]))
+        report(ERR_ST_RESERVED, $sformatf(
+               "axis %0d status word %0d is %h", a, w, cfg.sdm_status[a][w]));
+    end
     for (int c = 0; c < CH; c++) begin
+      int i = a * CH + c;
+      bit active_now;
+      longint data_now;
+      longint value_now;
+      active_now = running_now && cfg.ch_enable[a][c] && gate_g[i];
+      data_now   = active_now && data_defined[i] ? p_sdata[a][c] : 0;
+      value_now  = active_now && value_defined[i] ? p_cvalue[a][c] : 0;
+      if (active_now && !data_defined[i]) zero_window_data++;
+      if (active_now && !value_defined[i]) zero_window_value++;
+      if (!ready_held[i] && p_ready[i] && state[12+c] === 1'b0) ready_window_cleared++;
       if (state[c] !== p_settled[a][c])
-        report(ERR_STATUS, $sformatf(
+        report(ERR_ST_SETTLED, $sformatf(
                "axis %0d SETTLED[%0d] is %b, expected %b", a, c, state[c], p_settled[a][c]));
+      if (state[4+c] !== active_now)
+        report(ERR_ST_ACTIVE, $sformatf(
+               "axis %0d ACTIVE[%0d] is %b, expected %b", a, c, state[4+c], active_now));
+      if (state[8+c] !== p_stuck[i])
+        report(ERR_ST_STUCK, $sformatf(
+               "axis %0d STUCK[%0d] is %b, expected %b", a, c, state[8+c], p_stuck[i]));
+      if (state[12+c] !== p_ready[i] && (ready_held[i] || state[12+c] !== 1'b0))
+        report(ERR_ST_READY, $sformatf(
+               "axis %0d READY[%0d] is %b, expected %b%s",
+               a,
+               c,
+               state[12+c],
+               p_ready[i],
+               ready_held[i] ? "" : " or 0"
+               ));
       if (sext(
+              longint'(cfg.sdm_status[a][4+c]), 32
+          ) !== data_now || sext(
               longint'(cfg.sdm_status[a][4+c]), 32
           ) !== sext(
               longint'(sample.data[a][c]), DATA_BITS
           ))
-        report(ERR_STATUS, $sformatf(
-               "axis %0d SDM_DATA %0d is %0d, sample.data %0d",
+        report(ERR_ST_DATA, $sformatf(
+               "axis %0d SDM_DATA %0d is %0d, expected %0d, sample.data %0d",
                a,
                c,
                $signed(
                    cfg.sdm_status[a][4+c]
                ),
+               data_now,
                $signed(
                    sample.data[a][c]
                )
                ));
+      if (sext(longint'(cfg.sdm_status[a][8+c]), 32) !== value_now)
+        report(ERR_ST_COMP, $sformatf(
+               "axis %0d SDM_COMP %0d is %0d, expected %0d",
+               a,
+               c,
+               $signed(
+                   cfg.sdm_status[a][8+c]
+               ),
+               value_now
+               ));
     end
-    if (state[16] !== 1'b1 && started[a])
-      report(ERR_STATUS, $sformatf("axis %0d RUNNING is %b", a, state[16]));
+    if (state[16] !== running_now)
+      report(ERR_ST_RUNNING, $sformatf(
+             "axis %0d RUNNING is %b, expected %b", a, state[16], running_now));
     if (state[17] !== locked[a])
-      report(ERR_STATUS, $sformatf("axis %0d LOCKED is %b, expected %b", a, state[17], locked[a]));
-    if (int'(state[31:24]) != loss_run[a])
-      report(ERR_STATUS, $sformatf(
-             "axis %0d LOSS_RUN is %0d, expected %0d", a, state[31:24], loss_run[a]));
-    if (int'(setting[8:0]) != osr_r[a] || int'(setting[13:12]) != cmp_order[a] ||
-        int'(setting[21:16]) != cmp_osr[a] || int'(setting[29:24]) != div_d)
-      report(ERR_STATUS, $sformatf(
-             "axis %0d SDM_SETTING is %h, expected osr %0d order %0d cmp %0d div %0d",
+      report(ERR_ST_LOCKED, $sformatf("axis %0d LOCKED is %b, expected %b", a, state[17], locked[a]
+             ));
+    if (state[18] !== p_lock_fault[a] || state[19] !== p_clk_missing[a])
+      report(ERR_ST_FAULT, $sformatf(
+             "axis %0d LOCK_FAULT, CLK_MISSING are %b%b, expected %b%b",
+             a,
+             state[18],
+             state[19],
+             p_lock_fault[a],
+             p_clk_missing[a]
+             ));
+    if (state[31:24] !== 8'(loss_run[a]) || cfg.sdm_status[a][2] !== 32'(losses[a]))
+      report(ERR_ST_LOSS, $sformatf(
+             "axis %0d LOSS_RUN %0d, LOSSES %0d, expected %0d, %0d",
+             a,
+             state[31:24],
+             cfg.sdm_status[a][2],
+             loss_run[a],
+             losses[a]
+             ));
+    expected_setting = '0;
+    expected_setting[8:0] = osr_r[a][8:0];
+    expected_setting[13:12] = cmp_order[a][1:0];
+    expected_setting[21:16] = cmp_osr[a][5:0];
+    expected_setting[29:24] = div_d[5:0];
+    if (setting !== expected_setting)
+      report(ERR_ST_SETTING, $sformatf(
+             "axis %0d SDM_SETTING is %h, expected %h (osr %0d order %0d cmp %0d div %0d)",
              a,
              setting,
+             expected_setting,
              osr_r[a],
              cmp_order[a],
              cmp_osr[a],
              div_d
              ));
-    if (int'(cfg.sdm_status[a][2][15:0]) != losses[a])
-      report(ERR_STATUS, $sformatf(
-             "axis %0d LOSSES is %0d, expected %0d", a, cfg.sdm_status[a][2][15:0], losses[a]));
+    if (state[23:20] !== '0 || cfg.sdm_status[a][3] !== '0)
+      report(ERR_ST_RESERVED, $sformatf(
+             "axis %0d reserved status bits: state %h, word 3 %h", a, state, cfg.sdm_status[a][3]));
+    for (int w = 12; w < 16; w++) begin
+      if (cfg.sdm_status[a][w] !== '0)
+        report(ERR_ST_RESERVED, $sformatf(
+               "axis %0d status word %0d is %h", a, w, cfg.sdm_status[a][w]));
+    end
   endtask
 
   // one strobe of a running axis
@@ -679,8 +781,9 @@ module tb_sdm_model
       end
       for (int c = 0; c < CH; c++) begin
         int i = a * CH + c;
-        comp_out_ready[a][c] = 0;
-        comp_out_value[a][c] = 0;
+        comp_out_ready[a][c]   = 0;
+        comp_out_value[a][c]   = 0;
+        comp_out_request[a][c] = -1;
         if (!active[i]) continue;
         if (clear_now[c]) begin
           raw = 0;
@@ -699,7 +802,6 @@ module tb_sdm_model
         comp_out_value[a][c] = value;
         comp_out_ready[a][c] = cmp_count[i] >= cmp_order[a] * cmp_osr[a];
         if (!comp_out_ready[a][c]) comp_out_valid[a] = 0;
-        comp_out_request[a][c] = -1;
         if (!clear_now[c] && !cmp_gap[i] && cmp_first_idx[i] >= 0)
           lfilter_request(0, i, cap_idx[i], cmp_order[a], cmp_osr[a], cmp_first_idx[i], value,
                           comp_out_request[a][c]);
@@ -737,6 +839,7 @@ module tb_sdm_model
       if (forced) begin
         sample_out_data[a][c] = active[i] ? value : 0;
         sample_out_settled[a][c] = active[i] && boundary && settle_f[i] >= 3 * osr_r[a];
+        sample_out_active[a][c] = active[i];
         sample_out_request[a][c] = -1;
 
         // lfilter applies when every comb point since the clear is a whole R back
@@ -791,6 +894,8 @@ module tb_sdm_model
       bit ready = comp_out_ready[a][c];
       longint value = comp_out_value[a][c];
       comp_request[a][c] = comp_out_request[a][c];
+      p_ready[a*CH+c] = ready;
+      ready_held[a*CH+c] = 1;
       if (active[a*CH+c]) begin
         p_cvalue[a][c] = value;
         value_defined[a*CH+c] = 1;
@@ -819,6 +924,7 @@ module tb_sdm_model
       model_reset();
       return;
     end
+    p_reset = 0;
 
     tick = div_k == 0;
     half = div_d / 2;
@@ -895,6 +1001,7 @@ module tb_sdm_model
           p_settled[a][c] = sample_out_settled[a][c];
           sample_request[a][c] = sample_out_request[a][c];
           if (active[a*CH+c]) begin
+            if (!sample_out_active[a][c]) zero_valid_data++;
             p_sdata[a][c] = sample_out_data[a][c];
             data_defined[a*CH+c] = 1;
           end
@@ -906,7 +1013,10 @@ module tb_sdm_model
         comp_due[a] = -1;
       end
       if (cmp_restarted[a]) begin
-        for (int c = 0; c < CH; c++) value_defined[a*CH+c] = 0;
+        for (int c = 0; c < CH; c++) begin
+          value_defined[a*CH+c] = 0;
+          ready_held[a*CH+c] = 0;
+        end
         for (int c = 0; c < CH; c++) begin
           p_over[a][c]  = 0;
           p_under[a][c] = 0;
@@ -922,6 +1032,7 @@ module tb_sdm_model
         if (!active[i]) begin
           data_defined[i] = 0;
           value_defined[i] = 0;
+          ready_held[i] = 0;
           p_settled[a][c] = 0;
           p_over[a][c] = 0;
           p_under[a][c] = 0;
@@ -973,12 +1084,7 @@ module tb_sdm_model
   always @(posedge clk_i) begin
     if (check_enable) begin
       compare_outputs();
-      for (int a = 0; a < NUM_AXES; a++) begin
-        if (status_due[a] == cycle) begin
-          compare_status(a);
-          status_due[a] = -1;
-        end
-      end
+      for (int a = 0; a < NUM_AXES; a++) compare_status(a);
     end
     step();
     sample_pins();

@@ -457,8 +457,19 @@ task automatic test_ch_toggle();
       set_channels(0, 4'hF);
       set_channels(1, 4'hF);
       wait_valids(0, 6);
+
+      // short disables next to a forced strobe of axis 0, within the high phase so that the
+      // pin gate stays set: inactive at the strobe, or only in the cycle before the valid
+      for (int k = 0; k < 4; k++) begin
+        wait_valids(0, 1);
+        wait_cycles(1280 - 7 - 2 + (k % 2 == 0 ? 0 : 6));
+        set_channels(0, 4'hF & ~(4'h1 << k));
+        if (k % 2 == 0) wait_cycles(2);
+        set_channels(0, 4'hF);
+      end
+      wait_valids(0, 6);
     end
-    pin_monitor(20, 80000);
+    pin_monitor(20, 100000);
   join_any
   disable fork;
   for (int a = 0; a < NUM_AXES; a++) begin
@@ -548,11 +559,17 @@ int mix_ratios[12] = '{16, 20, 25, 32, 40, 50, 64, 100, 125, 128, 200, 256};
 
 // events of the axis on a lockable interval for the settings in the registers
 task automatic lock_events(input int axis);
-  int divider = int'(cfg_if.sdm_div);
-  int ratio = int'(cfg_if.cfg[axis][0][8:0]);
-  int multiple = $urandom_range(1, 3);
+  int divider;
+  int ratio;
+  int multiple;
+
+  // the writes of the calling task are nonblocking: read the registers after they land
+  @(negedge clk_i);
+  divider = int'(cfg_if.sdm_div);
+  ratio = int'(cfg_if.cfg[axis][0][8:0]);
+  multiple = $urandom_range(1, 3);
   divider = divider < DIV_MIN ? DIV_MIN : divider > DIV_MAX ? DIV_MAX : divider;
-  ratio   = ratio < OSR_MIN ? OSR_MIN : ratio > OSR_MAX ? OSR_MAX : ratio;
+  ratio = ratio < OSR_MIN ? OSR_MIN : ratio > OSR_MAX ? OSR_MAX : ratio;
   if (ratio * divider * multiple > 12000) multiple = 1;
   set_events(axis, ratio * divider * multiple, $urandom_range(0, 300));
 endtask
@@ -560,13 +577,28 @@ endtask
 task automatic test_random_mix();
   int osr[NUM_AXES] = '{64, 50, 25, 128};
   int period[NUM_AXES] = '{1024, 1600, 800, 2048};
+  longint enable_back[NUM_AXES];
+  longint park_back[NUM_AXES];
   void'($urandom(31));
   watchdog_cycles = 2000000;
   start_all(16, osr, period, 2, 16, 6);
+  for (int a = 0; a < NUM_AXES; a++) begin
+    enable_back[a] = 0;
+    park_back[a]   = 0;
+  end
   repeat (300) begin
     int axis = $urandom_range(0, NUM_AXES - 1);
     int channel = $urandom_range(0, NUM_CH - 1);
     wait_cycles($urandom_range(20, 4000));
+
+    // disable and park episodes end after their drawn length
+    for (int a = 0; a < NUM_AXES; a++) begin
+      if (cfg_if.axis_enable[a] !== 1'b1 && cycle >= enable_back[a]) set_axis(a, 1'b1);
+      if (park_mask[a] && cycle >= park_back[a]) begin
+        @(posedge clk_i);
+        park_mask[a] <= 1'b0;
+      end
+    end
     case ($urandom_range(
         0, 29
     ))
@@ -583,10 +615,18 @@ task automatic test_random_mix();
       3: set_events(axis, $urandom_range(300, 5000), $urandom_range(0, 300));
       4, 5, 6: lock_events(axis);
       7, 8, 9: set_channels(axis, 4'($urandom_range(0, 15)));
-      10: set_axis(axis, $urandom_range(0, 3) != 0);
+      10: begin
+        bit on;
+        on = $urandom_range(0, 3) != 0;
+        enable_back[axis] = cycle + $urandom_range(200, 20000);
+        set_axis(axis, on);
+      end
       11: begin
+        bit park;
+        park = $urandom_range(0, 2) == 0;
+        park_back[axis] = cycle + $urandom_range(200, 20000);
         @(posedge clk_i);
-        park_mask[axis] <= $urandom_range(0, 2) == 0;
+        park_mask[axis] <= park;
       end
       12: write_cfg(axis, 1, $urandom());
       13, 14:

@@ -59,6 +59,36 @@ module sid_cordic_checker
   ))
   else $error("result held for two cycles");
 
+  // nothing lost, and a result within the first-result latency of the previous one
+  localparam int FIRST_RESULT = 24;
+  localparam int FLIGHT_W = $clog2(DEPTH) + 2;
+  localparam int GAP_W = 6;
+
+  logic [FLIGHT_W-1:0] in_flight;
+  logic [GAP_W-1:0] gap;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      in_flight <= '0;
+      gap <= '0;
+    end else begin
+      in_flight <= in_flight + FLIGHT_W'(req_valid && req_ready) - FLIGHT_W'(res_valid);
+      if (res_valid || (in_flight == '0)) begin
+        gap <= '0;
+      end else if (gap != '1) begin
+        gap <= gap + 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_flight == FLIGHT_W'(count) + FLIGHT_W'(core_busy) + FLIGHT_W'(corr_valid) +
+      FLIGHT_W'(res_valid))
+  else $error("request lost in the CORDIC");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gap < GAP_W'(FIRST_RESULT))
+  else $error("no result for %0d cycles with requests in flight", FIRST_RESULT);
+
   // results in arrival order
   tag_t order_q[$];
 

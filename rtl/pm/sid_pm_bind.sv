@@ -11,5 +11,7 @@ bind sid_pm sid_pm_checker u_sid_pm_checker (
     .parked(pm.parked),
     .park_stop(pm.park_stop),
     .parked_state(state_q == PARK_PARKED),
-    .evt_parked(cfg.evt_parked)
+    .evt_parked(cfg.evt_parked),
+    .req_valid(angle.req_valid),
+    .cordic_busy(pm.cordic_busy)
 );

@@ -13,7 +13,9 @@ module sid_pm_checker
     input logic parked,
     input logic park_stop,
     input logic parked_state,
-    input logic evt_parked
+    input logic evt_parked,
+    input logic req_valid,
+    input logic cordic_busy
 );
 
   logic reset_active;
@@ -32,6 +34,9 @@ module sid_pm_checker
       reset_active
   ) |-> (en_axis == '0) && !en_dp)
   else $error("axis or datapath domain enabled while parked");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid || cordic_busy |=> en_cordic)
+  else $error("cordic enable low after a request");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) parked |-> park_stop)
   else $error("parked without park stop");

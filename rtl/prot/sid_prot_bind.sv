@@ -7,5 +7,6 @@ bind sid_prot sid_prot_checker u_sid_prot_checker (
     .live(live),
     .enable(enable),
     .dead_high(dead_high),
-    .dead_low(dead_low)
+    .dead_low(dead_low),
+    .guard_count(off_count_q)
 );

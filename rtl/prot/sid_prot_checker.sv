@@ -9,7 +9,8 @@ module sid_prot_checker
     input logic [NUM_AXES-1:0][NUM_CAUSES-1:0] live,
     input logic [NUM_AXES-1:0][NUM_CAUSES-1:0] enable,
     input logic [NUM_AXES-1:0][DEAD_W-1:0] dead_high,
-    input logic [NUM_AXES-1:0][DEAD_W-1:0] dead_low
+    input logic [NUM_AXES-1:0][DEAD_W-1:0] dead_low,
+    input logic [DEAD_W-1:0] guard_count[NUM_GATES]
 );
 
   localparam logic [8:0] SETTLE = 9'd256;
@@ -67,6 +68,14 @@ module sid_prot_checker
       localparam int HIGH = GATES_PER_AXIS * n + 2 * k;
       localparam int LOW = HIGH + 1;
 
+      a_guard_high :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          {2'b0, guard_count[HIGH]} <= run_off[HIGH]);
+
+      a_guard_low :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          {2'b0, guard_count[LOW]} <= run_off[LOW]);
+
       a_exclusive :
       assert property (@(posedge clk_i) disable iff (!rst_ni) !(gate_o[HIGH] && gate_o[LOW]));
 
@@ -88,6 +97,15 @@ module sid_prot_checker
     a_trip_all_off :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         (tripped[n] && !safe_short[n]) |=> gate_o[GATES_PER_AXIS*n+:GATES_PER_AXIS] == '0);
+
+    logic comparator_trip_q;
+
+    always_ff @(posedge clk_i) begin
+      comparator_trip_q <= rst_ni && comparator_trip;
+    end
+
+    a_comparator_latch :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) comparator_trip_q |-> tripped[n]);
 
     a_comparator_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -132,22 +132,26 @@ module sid_sched
   end
 
   // Deadline order is registered. A deadline is written at its trigger, at least two cycles before
-  // the slot can be ready, so the order is always current when it is used.
+  // the slot can be ready, so the order is always current when it is used. Slots are ordered by their
+  // signed slack, not by the difference of two deadlines: deadlines up to two carrier periods apart
+  // can be more than half the time range apart, where pairwise differences stop being an order.
   logic [NUM_AXES-1:0] earlier_q[NUM_AXES];
 
   logic [NUM_AXES-1:0] earlier  [NUM_AXES];
+  logic signed [TIME_W-1:0] slack[NUM_AXES];
 
   always_comb begin
+    for (int n = 0; n < NUM_AXES; n++) begin
+      slack[n] = $signed(slot_deadline[n] - time_q);
+    end
     for (int i = 0; i < NUM_AXES; i++) begin
       for (int j = 0; j < NUM_AXES; j++) begin
-        sid_time_t difference;
-        difference = slot_deadline[i] - slot_deadline[j];
         if (i == j) begin
           earlier[i][j] = 1'b1;
-        end else if (difference == '0) begin
+        end else if (slack[i] == slack[j]) begin
           earlier[i][j] = (i < j);
         end else begin
-          earlier[i][j] = difference[TIME_W-1];
+          earlier[i][j] = slack[i] < slack[j];
         end
       end
     end

@@ -14,5 +14,21 @@ bind sid_sched sid_sched_checker u_sid_sched_checker (
     .issue_control(issue_control),
     .skip(skip),
     .refill(refill),
-    .apply(cfg.apply)
+    .apply(cfg.apply),
+    .commit_pending(cfg.commit_pending),
+    .deadline(events.deadline),
+    .sample_valid(sample.valid),
+    .settled(sample.settled),
+    .sample_fault(sample.fault),
+    .ch_enable(cfg.ch_enable),
+    .ch_ignore({
+      cfg.cfg[3][CFG_SCHED_FIRST][15:12],
+      cfg.cfg[2][CFG_SCHED_FIRST][15:12],
+      cfg.cfg[1][CFG_SCHED_FIRST][15:12],
+      cfg.cfg[0][CFG_SCHED_FIRST][15:12]
+    }),
+    .slot_trig(slot_trig),
+    .ready(ready),
+    .reserve_valid(reserve_valid),
+    .reserve_axis(reserve_axis)
 );

@@ -56,6 +56,7 @@ module sid_sdm_axis
 );
 
   logic run;
+  logic in_reset_q;
   logic [CH_PER_AXIS-1:0] enable;
   logic [CH_PER_AXIS-1:0] active;
   logic [CH_PER_AXIS-1:0] bits;
@@ -118,6 +119,11 @@ module sid_sdm_axis
   logic clk_missing_q;
 
   assign run = axis_enable_i && domain_enable_i;
+
+  // the filters are held in a core reset, so the axis does not read as running from its first edge
+  always_ff @(posedge clk_i) begin
+    in_reset_q <= !rst_ni;
+  end
   assign enable = (axis_enable_i && domain_enable_i) ? ch_enable_i : '0;
 
   assign delay[0] = delay_cfg_i.delay0;
@@ -328,7 +334,7 @@ module sid_sdm_axis
     state.active = active;
     state.stuck = stuck;
     state.ready = ready_q;
-    state.running = run;
+    state.running = run && !(in_reset_q && !rst_ni);
     state.locked = locked;
     state.lock_fault = lock_fault;
     state.clk_missing = clk_missing_q;

@@ -1,0 +1,372 @@
+module tb_top;
+  timeunit 1ns; timeprecision 1ps;
+  import sid_pkg::*;
+
+  localparam real CLOCK_PERIOD_NS = 2.5;
+
+  // clock and resets
+  logic clk = 1'b0;
+  logic rst_n;
+  logic presetn;
+
+  always #(CLOCK_PERIOD_NS / 2.0) clk = ~clk;
+
+  // pins
+  logic [PADDR_W-1:0] paddr;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic [NUM_CH-1:0] sd_clk;
+  logic [NUM_AXES-1:0] sd_clk_ret;
+  logic [NUM_CH-1:0] sd_data;
+  logic [NUM_CH-1:0] sd_ret_channel;
+  logic [NUM_AXES-1:0] enc_a;
+  logic [NUM_AXES-1:0] enc_b;
+  logic [NUM_AXES-1:0] enc_z;
+  logic [3*NUM_AXES-1:0] hall;
+  logic [NUM_LEGS*NUM_AXES-1:0] drv_fault_n;
+  logic [NUM_GATES-1:0] gate;
+  logic [NUM_IRQ-1:0] irq;
+
+  sid_foc_top u_dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .presetn_i(presetn),
+      .paddr_i(paddr),
+      .psel_i(psel),
+      .penable_i(penable),
+      .pwrite_i(pwrite),
+      .pwdata_i(pwdata),
+      .pstrb_i(pstrb),
+      .pprot_i(pprot),
+      .prdata_o(prdata),
+      .pready_o(pready),
+      .pslverr_o(pslverr),
+      .sd_clk_o(sd_clk),
+      .sd_clk_ret_i(sd_clk_ret),
+      .sd_data_i(sd_data),
+      .enc_a_i(enc_a),
+      .enc_b_i(enc_b),
+      .enc_z_i(enc_z),
+      .hall_i(hall),
+      .drv_fault_ni(drv_fault_n),
+      .gate_o(gate),
+      .irq_o(irq)
+  );
+
+  // host
+  sid_apb_master #(
+      .ADDR_W(PADDR_W)
+  ) u_apb (
+      .clk_i(clk),
+      .paddr_o(paddr),
+      .psel_o(psel),
+      .penable_o(penable),
+      .pwrite_o(pwrite),
+      .pwdata_o(pwdata),
+      .pstrb_o(pstrb),
+      .pprot_o(pprot),
+      .prdata_i(prdata),
+      .pready_i(pready),
+      .pslverr_i(pslverr)
+  );
+
+  sid_apb_checker #(
+      .ADDR_W(PADDR_W)
+  ) u_apb_check (
+      .clk_i(clk),
+      .presetn_i(presetn),
+      .paddr_i(paddr),
+      .psel_i(psel),
+      .penable_i(penable),
+      .pwrite_i(pwrite),
+      .pwdata_i(pwdata),
+      .pstrb_i(pstrb),
+      .pprot_i(pprot),
+      .prdata_i(prdata),
+      .pready_i(pready),
+      .pslverr_i(pslverr)
+  );
+
+  // gate drivers
+  sid_gate_driver_model #(
+      .NUM_AXES(NUM_AXES)
+  ) u_driver (
+      .clk_i(clk),
+      .gate_i(gate),
+      .drv_fault_no(drv_fault_n)
+  );
+
+  // per axis: plant, modulators, encoder
+  for (genvar axis = 0; axis < NUM_AXES; axis++) begin : g_axis
+    real level [CH_PER_AXIS];
+    real angle;
+
+    sid_plant u_plant (
+        .clk_i  (clk),
+        .gate_i (gate[GATES_PER_AXIS*axis+:GATES_PER_AXIS]),
+        .ch0_o  (level[0]),
+        .ch1_o  (level[1]),
+        .ch2_o  (level[2]),
+        .ch3_o  (level[3]),
+        .angle_o(angle)
+    );
+
+    for (genvar channel = 0; channel < CH_PER_AXIS; channel++) begin : g_channel
+      sid_sdm_mod_bfm #(
+          .RETURN_ENABLE  (1'b1),
+          .LEVEL_FROM_PORT(1'b1)
+      ) u_mod (
+          .sd_clk_i(sd_clk[CH_PER_AXIS*axis+channel]),
+          .level_i(level[channel]),
+          .sd_data_o(sd_data[CH_PER_AXIS*axis+channel]),
+          .sd_clk_ret_o(sd_ret_channel[CH_PER_AXIS*axis+channel])
+      );
+    end
+
+    // a disabled channel's clock is held low, so the OR is the axis clock
+    assign sd_clk_ret[axis] = |sd_ret_channel[CH_PER_AXIS*axis+:CH_PER_AXIS];
+
+    sid_enc_model u_enc (
+        .clk_i(clk),
+        .angle_i(angle),
+        .a_o(enc_a[axis]),
+        .b_o(enc_b[axis]),
+        .z_o(enc_z[axis]),
+        .hall_o(hall[3*axis+:3])
+    );
+  end
+
+  // bookkeeping
+  string test_name;
+  int errors = 0;
+  int checks = 0;
+  longint cycle = 0;
+  longint watchdog_limit = 400_000;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > watchdog_limit) begin
+      $error("watchdog: %0d cycles", watchdog_limit);
+      errors++;
+      finish_test();
+    end
+  end
+
+  // a failed check is reported at once and fails the test at its end
+  function automatic void check(input bit condition, input string message);
+    checks++;
+    if (!condition) begin
+      errors++;
+      $display("%t ERROR %s: %s", $realtime, test_name, message);
+    end
+  endfunction
+
+  function automatic void note(input string message);
+    $display("%t %s: %s", $realtime, test_name, message);
+  endfunction
+
+  function automatic int total_errors();
+    int count;
+    count = errors + u_apb.errors + u_apb_check.failures;
+    if (u_driver.check_enable) begin
+      for (int axis = 0; axis < NUM_AXES; axis++) count += u_driver.violations(axis);
+    end
+    return count;
+  endfunction
+
+  task automatic finish_test();
+    int count;
+    count = total_errors();
+    if (count == 0 && checks > 0) begin
+      $display("TEST PASSED %s", test_name);
+    end else begin
+      // the verdict goes out before $error, at which Verilator stops
+      $display("TEST FAILED %s", test_name);
+      $error("%0d errors, %0d checks", count, checks);
+    end
+    $finish;
+  endtask
+
+  // one process owns the APB master and serves the transfers of the tests in order;
+  // a request made in the cycle that ends the previous transfer follows it back to back
+  typedef struct {
+    bit write;
+    logic [PADDR_W-1:0] addr;
+    logic [31:0] data;
+    logic [3:0] strobe;
+    logic [2:0] prot;
+  } bus_request_t;
+
+  bus_request_t bus_requests[$];
+  logic [31:0] bus_results[int];
+  logic bus_errors[int];
+  int bus_tickets = 0;
+  int bus_served = 0;
+  int bus_last_wait = 0;
+  logic [2:0] bus_prot = 3'b000;
+  event bus_push;
+
+  initial begin
+    forever begin
+      bus_request_t request;
+      logic [31:0] rdata;
+      logic slverr;
+      while (bus_requests.size() == 0) @(bus_push);
+      request = bus_requests.pop_front();
+      u_apb.prot = request.prot;
+      u_apb.transfer(request.write, request.addr, request.data, request.strobe, rdata, slverr);
+      bus_results[bus_served] = rdata;
+      bus_errors[bus_served] = slverr;
+      bus_last_wait = u_apb.last_wait;
+      bus_served++;
+    end
+  end
+
+  task automatic bus_transfer(input bit write, input logic [PADDR_W-1:0] addr,
+                              input logic [31:0] data, input logic [3:0] strobe,
+                              output logic [31:0] rdata, output logic slverr);
+    int ticket;
+    ticket = bus_tickets;
+    bus_tickets++;
+    bus_requests.push_back('{write, addr, data, strobe, bus_prot});
+    ->bus_push;
+    wait (bus_served > ticket);
+    rdata  = bus_results[ticket];
+    slverr = bus_errors[ticket];
+    bus_results.delete(ticket);
+    bus_errors.delete(ticket);
+  endtask
+
+  task automatic bus_write_raw(input logic [PADDR_W-1:0] addr, input logic [31:0] data,
+                               output logic slverr);
+    logic [31:0] unused;
+    bus_transfer(1'b1, addr, data, 4'hf, unused, slverr);
+  endtask
+
+  task automatic bus_read_raw(input logic [PADDR_W-1:0] addr, output logic [31:0] data,
+                              output logic slverr);
+    bus_transfer(1'b0, addr, 32'h0, 4'h0, data, slverr);
+  endtask
+
+  task automatic bus_write(input logic [PADDR_W-1:0] addr, input logic [31:0] data);
+    logic slverr;
+    bus_write_raw(addr, data, slverr);
+    check(!slverr, $sformatf("write 0x%04h = %08h answered PSLVERR", addr, data));
+  endtask
+
+  task automatic bus_read(input logic [PADDR_W-1:0] addr, output logic [31:0] data);
+    logic slverr;
+    bus_read_raw(addr, data, slverr);
+    check(!slverr, $sformatf("read 0x%04h answered PSLVERR", addr));
+  endtask
+
+  // register addresses
+  function automatic logic [PADDR_W-1:0] axis_addr(input int axis, input logic [9:0] offset);
+    return AXIS_BASE + PADDR_W'(axis * AXIS_STRIDE) + PADDR_W'(offset);
+  endfunction
+
+  function automatic logic [PADDR_W-1:0] cfg_addr(input int axis, input int word);
+    return axis_addr(axis, AX_CFG_BASE + 10'(4 * word));
+  endfunction
+
+  function automatic logic [PADDR_W-1:0] shadow_addr(input int axis, input int word);
+    return axis_addr(axis, AX_PRM_SHADOW_BASE + 10'(4 * word));
+  endfunction
+
+  function automatic logic [PADDR_W-1:0] active_addr(input int axis, input int word);
+    return axis_addr(axis, AX_PRM_ACTIVE_BASE + 10'(4 * word));
+  endfunction
+
+  function automatic logic [PADDR_W-1:0] status_addr(input int axis, input int word);
+    return axis_addr(axis, AX_STATUS_BASE + 10'(4 * word));
+  endfunction
+
+  // resets are driven on the clock edge, synchronous like the design's
+  task automatic reset_both(input int cycles = 8);
+    rst_n   <= 1'b0;
+    presetn <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    rst_n   <= 1'b1;
+    presetn <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  task automatic wait_cycles(input int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  event test_start;
+  bit   test_found = 1'b0;
+
+  `include "tb_host_tests.svh"
+  `include "tb_loop_tests.svh"
+
+  initial begin
+    rst_n   = 1'b0;
+    presetn = 1'b0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "reg_reset";
+    void'($value$plusargs("watchdog=%d", watchdog_limit));
+
+    // gate_o is defined from the first reset edge on
+    u_driver.check_enable = 1'b0;
+    repeat (2) @(posedge clk);
+    u_driver.clear();
+    u_driver.check_enable = 1'b1;
+    reset_both();
+    ->test_start;
+    @(posedge clk);
+    if (!test_found) begin
+      check(1'b0, $sformatf("unknown test %s", test_name));
+      finish_test();
+    end
+  end
+
+  // each test runs in a process of its own, so that Verilator, which inlines every
+  // task, compiles many moderate functions instead of one very large one
+  `define SID_TEST(NAME, CALL) \
+  initial begin \
+    @(test_start); \
+    if (test_name == NAME) begin \
+      test_found = 1'b1; \
+      CALL; \
+      finish_test(); \
+    end \
+  end
+
+  `SID_TEST("reg_reset", test_reg_reset())
+  `SID_TEST("reg_rw", test_reg_rw())
+  `SID_TEST("reg_strobe", test_reg_strobe())
+  `SID_TEST("reg_errors", test_reg_errors())
+  `SID_TEST("reg_back_to_back", test_reg_back_to_back())
+  `SID_TEST("reg_commit", test_reg_commit())
+  `SID_TEST("reg_irq", test_reg_irq())
+  `SID_TEST("reset_host_mid", test_reset_host_mid())
+  `SID_TEST("reset_core_mid", test_reset_core_mid())
+  `SID_TEST("random_init", test_random_init())
+  `SID_TEST("pi_step", test_pi_step())
+  `SID_TEST("four_axis", test_four_axis())
+  `SID_TEST("idle_axes_latency", test_idle_axes_latency())
+  `SID_TEST("sync_refresh", test_refresh(1'b0))
+  `SID_TEST("async_refresh", test_refresh(1'b1))
+  `SID_TEST("vlimit_sat", test_vlimit_sat())
+  `SID_TEST("gain_commit", test_gain_commit())
+  `SID_TEST("duty_limits", test_duty_limits())
+  `SID_TEST("osr_period_change", test_osr_period_change())
+  `SID_TEST("driver_fault_trip", test_driver_fault_trip())
+  `SID_TEST("encoder_fault_trip", test_encoder_fault_trip())
+  `SID_TEST("reset_core_running", test_reset_core_running())
+  `SID_TEST("reset_host_running", test_reset_host_running())
+  `SID_TEST("overcurrent_trip", test_overcurrent_trip())
+  `SID_TEST("park_resume", test_park_resume())
+  `SID_TEST("deadbeat_latency", test_deadbeat_latency())
+
+  `undef SID_TEST
+
+endmodule

@@ -1,0 +1,71 @@
+module sid_pm_formal
+  import sid_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic presetn_i,
+    input logic park_request,
+    input logic [NUM_AXES-1:0] axis_enable,
+    input logic dp_request,
+    input logic dp_busy,
+    input logic cordic_busy,
+    input logic cap_busy,
+    input logic req_valid
+);
+
+  // unit under proof
+  sid_cfg_if cfg ();
+  sid_pm_if pm ();
+  sid_angle_if angle ();
+  logic clk_dp;
+  logic clk_cordic;
+  logic [NUM_AXES-1:0] clk_axis;
+  logic clk_cap;
+
+  always_comb begin
+    cfg.park_request = park_request;
+    cfg.axis_enable = axis_enable;
+    pm.dp_request = dp_request;
+    pm.dp_busy = dp_busy;
+    pm.cordic_busy = cordic_busy;
+    pm.cap_busy = cap_busy;
+    angle.req_valid = req_valid;
+  end
+
+  sid_pm u_pm (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .presetn_i(presetn_i),
+      .cfg(cfg),
+      .pm(pm),
+      .angle(angle),
+      .clk_dp_o(clk_dp),
+      .clk_cordic_o(clk_cordic),
+      .clk_axis_o(clk_axis),
+      .clk_cap_o(clk_cap)
+  );
+
+  // history of the requests and resets
+  logic initialized = 1'b0;
+  logic core_run_q;
+  logic dp_want_q;
+  logic cordic_want_q;
+
+  always_ff @(posedge clk_i) begin
+    initialized <= 1'b1;
+    core_run_q <= rst_ni && presetn_i;
+    dp_want_q <= dp_request || dp_busy;
+    cordic_want_q <= req_valid || cordic_busy;
+  end
+
+  // every enable high while either reset is asserted
+  assert property (@(posedge clk_i) (rst_ni && presetn_i) || pm.en_dp);
+  assert property (@(posedge clk_i) (rst_ni && presetn_i) || pm.en_cordic);
+  assert property (@(posedge clk_i) (rst_ni && presetn_i) || (&pm.en_axis));
+  assert property (@(posedge clk_i) (rst_ni && presetn_i) || pm.en_cap);
+
+  // datapath and cordic enables follow their requests one cycle later
+  assert property (@(posedge clk_i) !initialized || !core_run_q || !dp_want_q || pm.en_dp);
+  assert property (@(posedge clk_i) !initialized || !core_run_q || !cordic_want_q || pm.en_cordic);
+
+endmodule

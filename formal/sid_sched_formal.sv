@@ -1,0 +1,370 @@
+module sid_sched_formal
+  import sid_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [NUM_AXES-1:0] axis_enable,
+    input logic [CH_PER_AXIS-1:0] ch_enable[NUM_AXES],
+    input logic [NUM_AXES-1:0] commit_pending,
+    input sid_word_t sched_ctrl[NUM_AXES],
+    input sid_word_t prm_mode[NUM_AXES],
+    input logic en_dp,
+    input logic park_stop,
+    input logic parked,
+    input logic [NUM_AXES-1:0] job_event,
+    input sid_time_t deadline[NUM_AXES],
+    input logic [NUM_AXES-1:0] sample_valid,
+    input logic [CH_PER_AXIS-1:0] settled[NUM_AXES],
+    input logic [CH_PER_AXIS-1:0] fault[NUM_AXES],
+    input logic res_valid,
+    input logic [AXIS_W-1:0] res_axis,
+    input sid_pair_e res_pair,
+    input logic job_busy,
+    input logic job_done,
+    input logic [NUM_AXES-1:0] tripped,
+    input logic [NUM_AXES-1:0] override,
+    input logic [NUM_AXES-1:0] released
+);
+
+  localparam int MODEL_W = TIME_W + 1;
+  localparam int WAIT_W = 4;
+  localparam int WAIT_BOUND = 2 * NUM_AXES - 1;
+
+  // unit under proof
+  sid_cfg_if cfg ();
+  sid_pm_if pm ();
+  sid_event_if events ();
+  sid_sample_if sample ();
+  sid_angle_if angle ();
+  sid_job_if job ();
+  sid_vref_if vref ();
+  sid_trip_if trip ();
+  sid_fault_if faults ();
+
+  always_comb begin
+    cfg.axis_enable = axis_enable;
+    cfg.commit_pending = commit_pending;
+    for (int n = 0; n < NUM_AXES; n++) begin
+      cfg.ch_enable[n] = ch_enable[n];
+      cfg.ref_dq[n] = '0;
+      cfg.cfg[n] = '0;
+      cfg.cfg[n][CFG_SCHED_FIRST] = sched_ctrl[n];
+      cfg.prm[n] = '0;
+      cfg.prm[n][PRM_MODE] = prm_mode[n];
+      events.deadline[n] = deadline[n];
+      sample.settled[n] = settled[n];
+      sample.fault[n] = fault[n];
+      angle.omega[n] = '0;
+      for (int c = 0; c < CH_PER_AXIS; c++) begin
+        sample.data[n][c] = '0;
+      end
+    end
+    pm.en_dp = en_dp;
+    pm.park_stop = park_stop;
+    pm.parked = parked;
+    events.job_event = job_event;
+    events.sample_event = '0;
+    events.load_point = '0;
+    events.compares_ready = '0;
+    sample.valid = sample_valid;
+    angle.res_valid = res_valid;
+    angle.res_axis = res_axis;
+    angle.res_pair = res_pair;
+    angle.res_sin = '0;
+    angle.res_cos = '0;
+    job.busy = job_busy;
+    job.done = job_done;
+    trip.tripped = tripped;
+    trip.override = override;
+    trip.released = released;
+  end
+
+  sid_sched u_sched (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .cfg(cfg),
+      .pm(pm),
+      .events(events),
+      .sample(sample),
+      .angle(angle),
+      .job(job),
+      .vref(vref),
+      .trip(trip),
+      .fault(faults)
+  );
+
+  // reset in the first cycle, free afterwards
+  logic initialized = 1'b0;
+  logic rst_q;
+
+  always_ff @(posedge clk_i) begin
+    initialized <= 1'b1;
+    rst_q <= rst_ni;
+  end
+
+  always_comb begin
+    if (!initialized) begin
+      assume (!rst_ni);
+    end
+  end
+
+  logic checking;
+  assign checking = initialized && rst_ni && rst_q;
+
+  // A deadline lies after its event and at most one carrier period of the largest PERIOD away.
+  localparam int DEADLINE_MAX = 2 * ((1 << PERIOD_W) - 1);
+
+  always_comb begin
+    for (int n = 0; n < NUM_AXES; n++) begin
+      assume (deadline[n] != '0);
+      assume (deadline[n] <= TIME_W'(DEADLINE_MAX));
+    end
+  end
+
+  // inputs of the previous cycle
+  logic [NUM_AXES-1:0] trigger;
+  logic [NUM_AXES-1:0] emptied;
+  logic [NUM_AXES-1:0] trigger_q;
+  logic [NUM_AXES-1:0] emptied_q;
+  logic busy_q;
+  logic en_dp_q;
+  logic park_stop_q;
+  logic issue_q;
+  logic [NUM_AXES-1:0] slot_trig_q;
+  logic [NUM_AXES-1:0] ready_q;
+  logic reserve_q;
+
+  always_comb begin
+    for (int n = 0; n < NUM_AXES; n++) begin
+      trigger[n] = job_event[n] && axis_enable[n] && !parked;
+      emptied[n] = !axis_enable[n] || parked;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    trigger_q <= trigger;
+    emptied_q <= emptied;
+    busy_q <= job_busy;
+    en_dp_q <= en_dp;
+    park_stop_q <= park_stop;
+    issue_q <= job.issue;
+    slot_trig_q <= u_sched.slot_trig;
+    ready_q <= u_sched.ready;
+    reserve_q <= u_sched.reserve_valid;
+  end
+
+  // outcome of each slot seen at the ports, one cycle after the pick
+  logic [NUM_AXES-1:0] issued;
+  logic [NUM_AXES-1:0] skipped;
+  logic [NUM_AXES-1:0] overrun;
+
+  always_comb begin
+    for (int n = 0; n < NUM_AXES; n++) begin
+      issued[n]  = job.issue && (job.kind == JOB_CONTROL) && (job.axis == AXIS_W'(unsigned'(n)));
+      skipped[n] = cfg.evt_skipped[n];
+      overrun[n] = cfg.evt_overrun[n];
+    end
+  end
+
+  // Outstanding triggers as of the previous cycle. The model lags one cycle because issue and
+  // skip reach the ports one cycle after the pick.
+  logic [NUM_AXES-1:0] outstanding;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || !rst_q) begin
+      outstanding <= '0;
+    end else begin
+      for (int n = 0; n < NUM_AXES; n++) begin
+        if (emptied_q[n]) begin
+          outstanding[n] <= 1'b0;
+        end else if (trigger_q[n]) begin
+          outstanding[n] <= 1'b1;
+        end else if (issued[n] || skipped[n]) begin
+          outstanding[n] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // sample check of the latest delivery
+  logic [NUM_AXES-1:0] samples_bad;
+  logic [NUM_AXES-1:0] samples_bad_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      samples_bad <= '1;
+    end else begin
+      for (int n = 0; n < NUM_AXES; n++) begin
+        if (sample_valid[n]) begin
+          samples_bad[n] <= |((~settled[n] | fault[n]) & ch_enable[n] & ~sched_ctrl[n][15:12]);
+        end
+      end
+    end
+    samples_bad_q <= samples_bad;
+  end
+
+  // absolute deadlines on the model's own time base, which does not wrap in practice
+  logic [MODEL_W-1:0] time_model;
+  logic [NUM_AXES-1:0][MODEL_W-1:0] due;
+  logic [NUM_AXES-1:0][MODEL_W-1:0] due_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      time_model <= '0;
+    end else begin
+      time_model <= time_model + 1'b1;
+    end
+    for (int n = 0; n < NUM_AXES; n++) begin
+      if (trigger[n]) begin
+        due[n] <= time_model + MODEL_W'(deadline[n]);
+      end
+      due_q[n] <= due[n];
+    end
+  end
+
+  // deadline a of axis i goes before deadline b of axis j
+  function automatic logic goes_first(input logic [MODEL_W-1:0] a, input int i,
+                                      input logic [MODEL_W-1:0] b, input int j);
+    return (a < b) || ((a == b) && (i < j));
+  endfunction
+
+  // the unit orders deadlines less than half its time range apart
+  function automatic logic comparable(input logic [MODEL_W-1:0] a, input logic [MODEL_W-1:0] b);
+    logic [MODEL_W-1:0] distance;
+    distance = (a > b) ? a - b : b - a;
+    return distance < MODEL_W'(1 << (TIME_W - 1));
+  endfunction
+
+  // The model's time, deadlines and sample check match the unit's registers. These make the
+  // safety proof inductive.
+  sid_time_t [NUM_AXES-1:0] slot_deadline;
+
+  always_comb begin
+    for (int n = 0; n < NUM_AXES; n++) begin
+      slot_deadline[n] = u_sched.slot_deadline[n];
+    end
+  end
+
+  assert property (@(posedge clk_i) !checking || (time_model[TIME_W-1:0] == u_sched.time_q));
+  assert property (@(posedge clk_i) !checking || (samples_bad == u_sched.sample_bad));
+
+  for (genvar n = 0; n < NUM_AXES; n++) begin : g_deadline
+    assert property (@(posedge clk_i)
+        !checking || !u_sched.slot_trig[n] || (due[n][TIME_W-1:0] == slot_deadline[n]));
+  end
+
+  // issue handshake
+  assert property (@(posedge clk_i) !checking || !job.issue || (en_dp_q && !busy_q && !park_stop_q));
+  assert property (@(posedge clk_i) !checking || !(job.issue && issue_q));
+
+  // exactly once per trigger
+  for (genvar n = 0; n < NUM_AXES; n++) begin : g_once
+    assert property (@(posedge clk_i) !checking || !issued[n] || outstanding[n]);
+    assert property (@(posedge clk_i) !checking || !skipped[n] || outstanding[n]);
+    assert property (@(posedge clk_i) !checking || !(issued[n] && skipped[n]));
+    assert property (@(posedge clk_i)
+        !checking || !(trigger_q[n] && outstanding[n] && !issued[n] && !skipped[n]) || overrun[n]);
+    assert property (@(posedge clk_i) !checking || (outstanding[n] == slot_trig_q[n]));
+    assert property (@(posedge clk_i) !checking || !issued[n] || !samples_bad_q[n]);
+  end
+
+  // earliest deadline first among the slots that may be picked
+  logic [NUM_AXES-1:0][NUM_AXES-1:0] passed_over;
+
+  always_comb begin
+    for (int n = 0; n < NUM_AXES; n++) begin
+      for (int m = 0; m < NUM_AXES; m++) begin
+        passed_over[n][m] = (m != n) && ready_q[m] && comparable(due_q[m], due_q[n]) &&
+            goes_first(due_q[m], m, due_q[n], n);
+      end
+    end
+  end
+
+  for (genvar n = 0; n < NUM_AXES; n++) begin : g_order
+    assert property (@(posedge clk_i) !checking || !issued[n] || reserve_q || (passed_over[n] == '0));
+  end
+
+`ifdef FORMAL_PICK
+  // A slot is picked in every cycle with a candidate, the datapath free, no issue in the cycle
+  // before and no apply in this cycle or the one before. Commits are left out because an apply
+  // may be given instead.
+  logic [NUM_AXES-1:0] candidate;
+  logic pick_due;
+  logic pick_due_q;
+  logic apply_before;
+
+  always_comb begin
+    for (int n = 0; n < NUM_AXES; n++) begin
+      candidate[n] = u_sched.ready[n] &&
+          (!u_sched.reserve_valid || (u_sched.reserve_axis == AXIS_W'(unsigned'(n))));
+    end
+    pick_due = en_dp && !job_busy && !park_stop && !job.issue && (cfg.apply == '0) &&
+        !apply_before && (commit_pending == '0) && (candidate != '0);
+  end
+
+  always_ff @(posedge clk_i) begin
+    apply_before <= |cfg.apply;
+    pick_due_q   <= rst_ni && pick_due;
+  end
+
+  assert property (@(posedge clk_i) !checking || !pick_due_q || job.issue);
+`endif
+
+`ifdef FORMAL_PROGRESS
+  // Free cycles that a ready slot has waited. The count restarts while a commit is prepared or
+  // applied, when another axis is triggered with an earlier deadline, and while two ready slots
+  // have deadlines too far apart to compare.
+  logic datapath_free;
+  logic apply_q;
+  logic [NUM_AXES-1:0] overtaken;
+  logic [NUM_AXES-1:0] restart;
+  logic [NUM_AXES-1:0][WAIT_W-1:0] wait_count;
+
+  assign datapath_free = en_dp && !job_busy && !park_stop;
+
+  // The proof holds the datapath free, which makes the count inductive. The checker counts the
+  // same free cycles in simulation.
+  assume property (@(posedge clk_i) datapath_free);
+
+  always_ff @(posedge clk_i) begin
+    apply_q <= |cfg.apply;
+  end
+
+  always_comb begin
+    for (int n = 0; n < NUM_AXES; n++) begin
+      overtaken[n] = 1'b0;
+      for (int m = 0; m < NUM_AXES; m++) begin
+        logic [MODEL_W-1:0] new_due;
+        logic first;
+        logic far;
+        new_due = time_model + MODEL_W'(deadline[m]);
+        first = goes_first(new_due, m, due[n], n);
+        far = !comparable(new_due, due[n]);
+        if ((m != n) && trigger[m] && (first || far)) begin
+          overtaken[n] = 1'b1;
+        end
+        for (int j = 0; j < NUM_AXES; j++) begin
+          if (u_sched.ready[m] && u_sched.ready[j] && !comparable(due[m], due[j])) begin
+            overtaken[n] = 1'b1;
+          end
+        end
+      end
+      restart[n] = !rst_ni || !u_sched.ready[n] || u_sched.issue_control[n] || overtaken[n] ||
+          (commit_pending != '0) || (cfg.apply != '0) || apply_q;
+    end
+  end
+
+  for (genvar n = 0; n < NUM_AXES; n++) begin : g_progress
+    always_ff @(posedge clk_i) begin
+      if (restart[n]) begin
+        wait_count[n] <= '0;
+      end else if (datapath_free && (wait_count[n] != '1)) begin
+        wait_count[n] <= wait_count[n] + 1'b1;
+      end
+    end
+
+    assert property (@(posedge clk_i) !checking || (wait_count[n] <= WAIT_W'(WAIT_BOUND)));
+  end
+`endif
+
+endmodule
