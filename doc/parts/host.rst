@@ -10,8 +10,8 @@ APB transfers
 -------------
 
 Register accesses complete with no wait state: PREADY is high in the first access-phase cycle. Read data
-is captured in the setup phase, so a read returns the register value of the cycle in which PSEL rose
-with PENABLE low. A write takes effect at the clock edge that ends the access phase. PPROT is accepted
+is captured in the setup cycle (PSEL high, PENABLE low), so a read returns the register value of that
+cycle, also in back-to-back transfers where PSEL stays high. A write takes effect at the clock edge that ends the access phase. PPROT is accepted
 and ignored. PSTRB selects the bytes written to a read-write register; bytes whose strobe is low keep
 their value, and a write with PSTRB zero changes nothing but completes normally. For write-one-to-clear
 and command registers only the strobed bytes act.
@@ -21,7 +21,10 @@ A transfer answers PSLVERR in these cases, and then a write changes nothing and 
 * the address is not mapped, or PADDR[1:0] is not zero;
 * a write to a read-only register or block;
 * a write to a shadow parameter word of an axis whose commit is pending;
-* an access that needs the core (marked *core* below) while ``rst_ni`` is asserted.
+* an access that needs the core (marked *core* below) while ``rst_ni`` is asserted in the access-phase
+  cycle.
+
+Reserved bits of every register read as zero and ignore writes.
 
 Resets
 ------
@@ -35,7 +38,8 @@ is in its access phase then completes only after the reset has ended, against th
 accesses complete normally. A core reset also clears every ``AX_CTRL.ENABLE`` bit and every pending
 commit, so an axis drives no gate after a core reset until software enables it, commits a parameter set
 and re-arms it (protection leaves core reset with a reset cause latched on every axis). Other host
-registers keep their values across a core reset.
+registers keep their values across a core reset. Because protection leaves a core reset with its reset
+cause latched on every axis, AX_IRQ_STATUS.TRIP of every axis reads 1 after a core reset.
 
 Global registers
 ----------------
@@ -170,8 +174,6 @@ Axis n (0 to 3) occupies 0x1000 + 0x400 n to 0x13FF + 0x400 n.
 
 Offsets 0x014 to 0x0FF of an axis are unmapped. The capture window at 0x2000 to 0x2FFF is unmapped
 until the capture buffer is part of the block, and every address from 0x3000 up is unmapped.
-
-Reserved bits of a configuration or parameter word read as zero and ignore writes.
 
 Parameter sets and commit
 -------------------------

@@ -13,13 +13,13 @@ HERE = pathlib.Path(__file__).resolve().parent
 BUILD = ROOT / "build" / "mutants_equiv"
 
 CONFIG = """[gold]
-read_slang --allow-toplevel-iface-ports -f {root}/rtl/common/sid_common.f --top {top} {gold_files}
+read_slang --allow-toplevel-iface-ports --top {top} {common} {gold_files}
 prep -top {top}
 memory_map
 opt_clean
 
 [gate]
-read_slang --allow-toplevel-iface-ports -f {root}/rtl/common/sid_common.f --top {top} {gate_files}
+read_slang --allow-toplevel-iface-ports --top {top} {common} {gate_files}
 prep -top {top}
 memory_map
 opt_clean
@@ -61,7 +61,10 @@ def main():
             gate_files.append(str(target))
         config = work / "proof.eqy"
         config.write_text(CONFIG.format(
-            root=ROOT, top=top, gold_files=" ".join(str(ROOT / entry) for entry in files),
+            top=top,
+            common=" ".join(str(ROOT / entry.strip()) for entry in
+                            (ROOT / "rtl/common/sid_common.f").read_text().splitlines()
+                            if entry.strip()), gold_files=" ".join(str(ROOT / entry) for entry in files),
             gate_files=" ".join(gate_files)))
         result = subprocess.run(["eqy", "-j", "4", "-f", str(config), "-d", str(work / "out")],
                                 cwd=work, capture_output=True, text=True)

@@ -35,6 +35,9 @@ module sid_host_axis
 );
 
   localparam int CTRL_BITS = AX_CTRL_CAPTURE + 1;
+  localparam sid_word_t CTRL_MASK = sid_word_t'((1 << AX_CTRL_ENABLE) | (((1 << CH_PER_AXIS) - 1) << AX_CTRL_CH_EN_LSB) |
+                                                (1 << AX_CTRL_SAFE) | (1 << AX_CTRL_ANGLE_SRC) |
+                                                (1 << AX_CTRL_CAPTURE));
 
   logic [CTRL_BITS-1:0] ctrl_q;
   sid_word_t ref_q;
@@ -66,7 +69,7 @@ module sid_host_axis
       ctrl_q <= '0;
     end else begin
       if (wr_ctrl_i) begin
-        ctrl_q <= CTRL_BITS'(merge(sid_word_t'(ctrl_q), wdata_i, wstrb_i, '1));
+        ctrl_q <= CTRL_BITS'(merge(sid_word_t'(ctrl_q), wdata_i, wstrb_i, CTRL_MASK));
       end
       if (!rst_ni) begin
         ctrl_q[AX_CTRL_ENABLE] <= 1'b0;
