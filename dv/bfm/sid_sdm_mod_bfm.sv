@@ -1,4 +1,3 @@
-// second-order sigma-delta modulator
 //   sd_clk_i      modulator clock from the bank (sd_clk_o)
 //   level_i       input level, -1.0 to +1.0 (bit density (1 + level) / 2)
 //   sd_data_o     bit stream, changes data_delay_ns after each rising edge

@@ -1,4 +1,3 @@
-// cycle model of the sigma-delta bank, checked against the design every cycle
 module tb_sdm_model
   import sid_pkg::*;
 #(

@@ -1,4 +1,3 @@
-// angle requests to the cordic, sine and cosine pairs to the job slots
 interface sid_angle_if;
   import sid_pkg::*;
 

@@ -1,4 +1,3 @@
-// host registers to every unit, unit status back to the host
 interface sid_cfg_if;
   import sid_pkg::*;
 

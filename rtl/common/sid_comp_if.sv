@@ -1,4 +1,3 @@
-// comparator filter outputs, bank to hysteresis path, modulator and protection
 interface sid_comp_if;
   import sid_pkg::*;
 

@@ -1,4 +1,3 @@
-// carrier events and deadlines, modulator to bank, angle and scheduler
 interface sid_event_if;
   import sid_pkg::*;
 

@@ -1,4 +1,3 @@
-// trip causes raised by the units, to protection
 interface sid_fault_if;
   import sid_pkg::*;
 

@@ -1,4 +1,3 @@
-// modulator gate requests after dead time, to the gate stage
 interface sid_gate_if;
   import sid_pkg::*;
 

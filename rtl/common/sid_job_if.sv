@@ -1,4 +1,3 @@
-// one issued job, scheduler to datapath
 interface sid_job_if;
   import sid_pkg::*;
 

@@ -95,9 +95,7 @@ package sid_pkg;
     PAIR_OUT = 1'b1
   } sid_pair_e;
 
-  // ---------------------------------------------------------------------------
   // register map, byte addresses
-  // ---------------------------------------------------------------------------
 
   localparam int PADDR_W = 14;
 
@@ -238,9 +236,7 @@ package sid_pkg;
   localparam int CAUSE_RESET = 18;
   localparam int NUM_CAUSES = 19;
 
-  // ---------------------------------------------------------------------------
   // word layouts
-  // ---------------------------------------------------------------------------
 
   typedef struct packed {
     logic [31:8] reserved;

@@ -1,4 +1,3 @@
-// domain enables and activity, power manager to the units
 interface sid_pm_if;
   import sid_pkg::*;
 

@@ -1,4 +1,3 @@
-// capture records, datapath to capture buffer
 interface sid_record_if;
   import sid_pkg::*;
 

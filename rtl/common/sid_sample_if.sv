@@ -1,4 +1,3 @@
-// decimated sinc3 samples, bank to scheduler
 interface sid_sample_if;
   import sid_pkg::*;
 

@@ -1,4 +1,3 @@
-// switching states from the hysteresis path, on-times back to the datapath
 interface sid_switch_if;
   import sid_pkg::*;
 

@@ -1,4 +1,3 @@
-// protection state to the units that must react to an override
 interface sid_trip_if;
   import sid_pkg::*;
 

@@ -1,4 +1,3 @@
-// voltage and current references, datapath to modulator and hysteresis path
 interface sid_vref_if;
   import sid_pkg::*;
 

@@ -102,9 +102,7 @@ module tb_angle;
     return longint'(quotient);
   endfunction
 
-  // ---------------------------------------------------------------------------
   // encoder model: position in units of 1/den counts, speed num/den counts per cycle
-  // ---------------------------------------------------------------------------
   longint position_num[NUM_AXES];
   longint speed_num[NUM_AXES];
   longint speed_den[NUM_AXES];
@@ -162,9 +160,7 @@ module tb_angle;
     end
   end
 
-  // ---------------------------------------------------------------------------
   // position against the model, GLITCH + 4 edges late
-  // ---------------------------------------------------------------------------
   bit check_position[NUM_AXES];
   longint count_reference[NUM_AXES];
   int glitch[NUM_AXES];
@@ -231,9 +227,7 @@ module tb_angle;
     end
   end
 
-  // ---------------------------------------------------------------------------
   // event angles and requests
-  // ---------------------------------------------------------------------------
   longint vertex_expected[NUM_AXES];
   longint park_expected[NUM_AXES];
   longint out_expected[NUM_AXES];
@@ -369,9 +363,7 @@ module tb_angle;
     end
   end
 
-  // ---------------------------------------------------------------------------
   // helpers
-  // ---------------------------------------------------------------------------
   task automatic wait_cycles(input int count);
     repeat (count) @(negedge clk);
   endtask
@@ -477,9 +469,7 @@ module tb_angle;
     end
   endtask
 
-  // ---------------------------------------------------------------------------
   // tests
-  // ---------------------------------------------------------------------------
   task automatic test_divider();
     int cprs [$];
     int poles[$];

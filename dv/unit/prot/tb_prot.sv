@@ -56,7 +56,6 @@ module tb_prot;
     end
   endtask
 
-  // ---------------------------------------------------------------------------
   // reference model, written from the protection specification
 
   bit [NUM_CAUSES-1:0] m_latched[NUM_AXES];
@@ -222,7 +221,6 @@ module tb_prot;
     end
   end
 
-  // ---------------------------------------------------------------------------
   // modulator stand-in: switching states with dead time, now and then a conflict
 
   bit [NUM_LEGS-1:0] pwm_state[NUM_AXES];
@@ -255,7 +253,6 @@ module tb_prot;
     end
   end
 
-  // ---------------------------------------------------------------------------
   // test steps
 
   task automatic step(input int count);

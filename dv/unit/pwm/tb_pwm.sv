@@ -66,7 +66,6 @@ module tb_pwm;
     end
   end
 
-  // ---------------------------------------------------------------------------
   // reference model, written from the modulator specification
 
   // what the stimulus reached
@@ -534,7 +533,6 @@ module tb_pwm;
     m_now = rst_n ? m_now + 1 : 0;
   end
 
-  // ---------------------------------------------------------------------------
   // comparison with the design, in the middle of each cycle
 
   bit check_enable;
@@ -596,7 +594,6 @@ module tb_pwm;
     end
   end
 
-  // ---------------------------------------------------------------------------
   // pulse and edge monitors on the requests
 
   bit pulse_check;
@@ -642,7 +639,6 @@ module tb_pwm;
     end
   end
 
-  // ---------------------------------------------------------------------------
   // scheduler and datapath stand-in: a vref some cycles after each job event
 
   int lat_min;
@@ -732,7 +728,6 @@ module tb_pwm;
     return cycle - last_vref[n] < LATENCY + 3;
   endfunction
 
-  // ---------------------------------------------------------------------------
   // test steps
 
   task automatic step(input int count);
