@@ -389,9 +389,9 @@ to Q2.30 (1.0 = 2^30). Both values have an error of at most 2^-24.
 
 The iterations are done one per cycle on one stage, and a new angle enters every 16 cycles. The
 correction runs on a separate stage. It multiplies the residual by 2 pi with shifts and adds, which
-gives r in radians, and forms r c and r s on one multiplier with two pipeline stages (partial
-products, then their sum). Requests wait in a queue of eight, served in arrival order, and results
-leave in that order as a one-cycle ``res_valid`` with axis, pair, sine and cosine. A request
+gives r in radians, and forms r c and r s on one multiplier with two pipeline stages (the product
+as a carry-save pair, then its sum). Requests wait in a queue of eight, served in arrival order, and
+results leave in that order as a one-cycle ``res_valid`` with axis, pair, sine and cosine. A request
 accepted into an empty, idle CORDIC has ``res_valid`` high in the 24th cycle after the cycle of
 acceptance, and eight requests accepted back to back are all out within 24 + 7 x 16 = 136 cycles of
 the first acceptance.

@@ -201,7 +201,8 @@ module sid_angle_axis
   logic ready_q;
   logic einc_accept;
   logic [EINC_W-1:0] einc_q;
-  logic [EXTRA_W-1:0] einc_extra;
+  logic [EINC_W-1:0] einc_next;
+  logic [EXTRA_W-1:0] einc_extra_q;
 
   assign cfg_change  = (cpr_i != cpr_used_q) || (pole_pairs_i != pole_used_q);
   assign einc_accept = einc_done_i && !einc_stale_q && !cfg_change;
@@ -215,7 +216,6 @@ module sid_angle_axis
       einc_pending_q <= 1'b1;
       einc_stale_q <= 1'b0;
       ready_q <= 1'b0;
-      einc_q <= '0;
     end else if (cfg_change) begin
       cpr_used_q <= cpr_i;
       cpr_last_q <= cpr_i - 1'b1;
@@ -224,7 +224,6 @@ module sid_angle_axis
       einc_pending_q <= 1'b1;
       einc_stale_q <= 1'b1;
       ready_q <= 1'b0;
-      einc_q <= '0;
     end else begin
       if (einc_grant_i) begin
         einc_pending_q <= 1'b0;
@@ -232,7 +231,6 @@ module sid_angle_axis
       end
       if (einc_accept) begin
         ready_q <= 1'b1;
-        einc_q  <= cfg_error_q ? '0 : result_i[EINC_W-1:0];
       end
     end
   end
@@ -249,7 +247,6 @@ module sid_angle_axis
   assign restart = cfg_change || mode_change;
   assign tracking_ready = hall_mode_q || ready_q;
   assign einc_used = hall_mode_q ? HALL_EINC : einc_q;
-  assign einc_extra = einc_used[EINC_W-1-:EXTRA_W];
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -261,7 +258,28 @@ module sid_angle_axis
     end
   end
 
+  // the increment in use, kept in its own register to spare the speed path the source select
+  always_comb begin
+    einc_next = einc_q;
+    if (cfg_change) begin
+      einc_next = '0;
+    end else if (einc_accept) begin
+      einc_next = cfg_error_q ? '0 : result_i[EINC_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      einc_q <= '0;
+      einc_extra_q <= '0;
+    end else begin
+      einc_q <= einc_next;
+      einc_extra_q <= hall_source_i ? HALL_EINC[EINC_W-1-:EXTRA_W] : einc_next[EINC_W-1-:EXTRA_W];
+    end
+  end
+
   // x4 decoding
+  logic [1:0] encoder_step;
   logic [1:0] step;
   logic active;
   logic count_up;
@@ -271,13 +289,8 @@ module sid_angle_axis
   logic index_edge;
   logic index_zero;
 
-  assign step = hall_mode_q ? hall_step(
-      sector_prev_q, sector
-  ) : phase(
-      abz[0], abz[1]
-  ) - phase(
-      abz_prev_q[0], abz_prev_q[1]
-  );
+  assign encoder_step = phase(abz[0], abz[1]) - phase(abz_prev_q[0], abz_prev_q[1]);
+  assign step = hall_mode_q ? hall_step(sector_prev_q, sector) : encoder_step;
   assign active = tracking && tracking_ready && !restart;
   assign count_up = active && (step == 2'd1);
   assign count_down = active && (step == 2'd3);
@@ -291,7 +304,6 @@ module sid_angle_axis
   logic [EINC_W-1:0] angle_q;
   logic reverse_q;
   logic [CPR_W-1:0] position_count;
-  logic [EINC_W-1:0] angle_count;
   logic [EINC_W-1:0] angle_up;
   logic [EINC_W-1:0] angle_down;
   logic [EINC_W-1:0] angle_wrap;
@@ -344,41 +356,64 @@ module sid_angle_axis
       .sum_o(angle_wrap)
   );
 
+  // position and angle after a count, one-hot selects formed ahead of the adders
+  logic wrap_up;
+  logic wrap_down;
+  logic take_up;
+  logic take_down;
+  logic take_wrap;
+  logic take_hall;
+  logic take_hold;
+  logic [CPR_W-1:0] encoder_position;
+  logic [EINC_W-1:0] sector_angle;
+  logic [EINC_W-1:0] angle_next;
+
+  assign wrap_up   = (position_q == cpr_last_q);
+  assign wrap_down = (position_q == '0);
+
+  // Decoded from the encoder step alone, without the tracking and restart terms. The position
+  // register loads only while tracking, and the index unit only on an encoder index edge.
   always_comb begin
-    position_count = position_q;
-    angle_count = angle_q;
+    encoder_position = position_q;
+    if (encoder_step == 2'd1) begin
+      encoder_position = wrap_up ? '0 : position_up;
+    end else if (encoder_step == 2'd3) begin
+      encoder_position = wrap_down ? cpr_last_q : position_down;
+    end
+  end
+
+  always_comb begin
+    position_count = encoder_position;
     if (hall_mode_q) begin
-      if (sector != SECTOR_INVALID) begin
-        position_count = CPR_W'(sector);
-        angle_count = hall_angle(sector);
-      end
-    end else if (count_up) begin
-      if (position_q == cpr_last_q) begin
-        position_count = '0;
-        angle_count = '0;
-      end else begin
-        position_count = position_up;
-        angle_count = angle_up;
-      end
-    end else if (count_down) begin
-      if (position_q == '0) begin
-        position_count = cpr_last_q;
-        angle_count = angle_wrap;
-      end else begin
-        position_count = position_down;
-        angle_count = angle_down;
-      end
+      position_count = (sector != SECTOR_INVALID) ? CPR_W'(sector) : position_q;
+    end
+  end
+
+  assign sector_angle = hall_angle(sector);
+  assign take_up = active && !index_zero && !hall_mode_q && count_up && !wrap_up;
+  assign take_down = active && !index_zero && !hall_mode_q && count_down && !wrap_down;
+  assign take_wrap = active && !index_zero && !hall_mode_q && count_down && wrap_down;
+  assign take_hall = active && hall_mode_q && (sector != SECTOR_INVALID);
+  assign take_hold = !active || (!index_zero && (hall_mode_q ? (sector == SECTOR_INVALID) :
+      !counted));
+  assign angle_next = ({EINC_W{take_up}} & angle_up) | ({EINC_W{take_down}} & angle_down) |
+      ({EINC_W{take_wrap}} & angle_wrap) | ({EINC_W{take_hall}} & sector_angle) |
+      ({EINC_W{take_hold}} & angle_q);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || restart) begin
+      angle_q <= '0;
+    end else begin
+      angle_q <= angle_next;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || restart) begin
       position_q <= '0;
-      angle_q <= '0;
-      reverse_q <= 1'b0;
+      reverse_q  <= 1'b0;
     end else if (active) begin
       position_q <= index_zero ? '0 : position_count;
-      angle_q <= index_zero ? '0 : angle_count;
       if (counted) begin
         reverse_q <= count_down;
       end
@@ -449,7 +484,7 @@ module sid_angle_axis
       if (counted) begin
         since_q <= TIMER_W'(1);
         stopped_q <= 1'b0;
-        remaining_q <= einc_extra;
+        remaining_q <= einc_extra_q;
         if (!window_active_q || direction_change || window_done) begin
           window_active_q <= 1'b1;
           window_time_q   <= TIMER_W'(1);
@@ -548,7 +583,7 @@ module sid_angle_axis
       .restart_i(restart),
       .index_edge_i(index_edge),
       .index_reset_i(index_reset_i),
-      .position_i(position_count),
+      .position_i(encoder_position),
       .cpr_i(cpr_used_q),
       .index_tol_i(index_tol_i),
       .index_o(index_event),
@@ -608,7 +643,7 @@ module sid_angle_axis
   sid_angle_adder #(
       .WIDTH(EXTRA_W)
   ) u_term (
-      .a_i(einc_extra),
+      .a_i(einc_extra_q),
       .b_i(~remaining_q),
       .carry_i(1'b1),
       .sum_o(term_forward)

@@ -24,7 +24,7 @@ bind sid_angle_axis sid_angle_axis_checker #(
     .cpr(cpr_used_q),
     .position(position_q),
     .remaining(remaining_q),
-    .one_count(einc_extra),
+    .one_count(einc_extra_q),
     .count_up(count_up),
     .count_down(count_down),
     .illegal(illegal),

@@ -28,20 +28,38 @@ module sid_angle_index #(
   logic check1_q;
   logic check2_q;
   logic check3_q;
-  logic signed [CHECK_W-1:0] diff1_q;
   logic signed [CHECK_W-1:0] diff2_q;
   logic signed [CHECK_W-1:0] diff3_q;
   logic signed [CHECK_W-1:0] deviation_q;
   logic signed [CHECK_W-1:0] tolerance;
   logic [CHECK_W-1:0] index_diff;
+  logic [CHECK_W-1:0] index_wrapped;
+  logic [CHECK_W-1:0] wrap_sum;
+  logic [CHECK_W-1:0] wrap_carry;
 
+  // The difference is taken from the captured position a cycle after the index, together with
+  // the difference plus cpr, so that the first fold is a select. The reference cannot change in
+  // that cycle, because it is only set by an index that starts no check.
   sid_angle_adder #(
       .WIDTH(CHECK_W)
   ) u_index_diff (
-      .a_i({1'b0, position_i}),
+      .a_i({1'b0, index_pos_q}),
       .b_i(~{1'b0, reference_q}),
       .carry_i(1'b1),
       .sum_o(index_diff)
+  );
+
+  assign wrap_sum = {1'b0, index_pos_q} ^ ~{1'b0, reference_q} ^ {1'b0, cpr_i};
+  assign wrap_carry = (({1'b0, index_pos_q} & ~{1'b0, reference_q}) |
+      ({1'b0, index_pos_q} & {1'b0, cpr_i}) | (~{1'b0, reference_q} & {1'b0, cpr_i})) << 1;
+
+  sid_angle_adder #(
+      .WIDTH(CHECK_W)
+  ) u_index_wrapped (
+      .a_i(wrap_sum),
+      .b_i(wrap_carry),
+      .carry_i(1'b1),
+      .sum_o(index_wrapped)
   );
 
   assign tolerance = $signed({1'b0, index_tol_i});
@@ -72,12 +90,11 @@ module sid_angle_index #(
           reference_q  <= index_reset_i ? '0 : position_i;
         end else begin
           check1_q <= 1'b1;
-          diff1_q  <= $signed(index_diff);
         end
       end
 
       // fold the difference into -cpr/2 .. cpr/2
-      diff2_q <= (diff1_q < 0) ? diff1_q + $signed({1'b0, cpr_i}) : diff1_q;
+      diff2_q <= index_diff[CHECK_W-1] ? $signed(index_wrapped) : $signed(index_diff);
       diff3_q <= (diff2_q > $signed(
           {2'b00, cpr_i[CPR_W-1:1]}
       )) ? diff2_q - $signed(

@@ -22,12 +22,8 @@ module sid_angle_request
     output sid_angle_t req_angle_o
 );
 
-  localparam int HALF_W = OMEGA_W / 2;
   localparam int SUM_W = ANGLE_W + 8;
   localparam int FACTOR_W = CYCLES_W + 2;
-  localparam int HIGH_W = SUM_W - HALF_W;
-  localparam int PART_W = FACTOR_W / 2;
-  localparam int PRODUCT_W = HALF_W + 1 + PART_W + 1;
   localparam int SLOTS = 2 * NUM_AXES;
   localparam int SLOT_W = $clog2(SLOTS);
 
@@ -117,8 +113,9 @@ module sid_angle_request
   end
 
   // Multiply-add, theta + (omega x cycles + 128) / 256, with the pin-to-theta latency added back.
-  // Omega and the cycle factor are cut into halves; the four partial products are formed in one
-  // stage and summed in pairs in the next, with theta and the rounding constant joining the low pair.
+  // The product is formed modulo 2^40 as one row per factor bit and reduced to a sum and a carry
+  // vector in carry-save adders, so the first stage holds no carry chain. The second stage adds the
+  // pair, theta and the rounding constant through a carry-save adder and one prefix adder.
   logic stage0_valid_q;
   logic stage1_valid_q;
   logic stage2_valid_q;
@@ -132,18 +129,19 @@ module sid_angle_request
   sid_angle_t stage1_theta_q;
   sid_omega_t stage0_omega_q;
   logic signed [FACTOR_W-1:0] stage0_factor_q;
-  logic signed [PRODUCT_W-1:0] low_low_q;
-  logic signed [PRODUCT_W-1:0] low_high_q;
-  logic [HIGH_W-1:0] high_low_q;
-  logic [HIGH_W-PART_W-1:0] high_high_q;
-  sid_angle_t low_q;
-  logic [HIGH_W-1:0] high_q;
-  logic signed [HALF_W:0] omega_low;
-  logic signed [HALF_W-1:0] omega_high;
-  logic signed [PART_W:0] factor_low;
-  logic signed [PART_W-1:0] factor_high;
-  logic [SUM_W-1:0] low_sum;
-  logic [HIGH_W-1:0] angle_high;
+  logic [SUM_W-1:0] product_sum_q;
+  logic [SUM_W-1:0] product_carry_q;
+  sid_angle_t result_q;
+  logic [SUM_W-1:0] product_sum;
+  logic [SUM_W-1:0] product_carry;
+  logic [SUM_W-1:0] addend;
+  logic [SUM_W-1:0] final_sum;
+  logic [SUM_W-1:0] final_carry;
+
+  // the low byte of the total only carries into the angle
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SUM_W-1:0] total;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -163,13 +161,31 @@ module sid_angle_request
   assign vertex_cycles = FACTOR_W'(latency_i[issue_axis]) - FACTOR_W'(delay_i[issue_axis]);
   assign out_cycles = FACTOR_W'(advance_i[issue_axis]) + FACTOR_W'(latency_i[issue_axis]);
 
-  // the lower halves are unsigned
-  assign omega_low = $signed({1'b0, stage0_omega_q[HALF_W-1:0]});
-  assign omega_high = stage0_omega_q[OMEGA_W-1:HALF_W];
-  assign factor_low = $signed({1'b0, stage0_factor_q[PART_W-1:0]});
-  assign factor_high = stage0_factor_q[FACTOR_W-1:PART_W];
+  sid_angle_multiplier #(
+      .A_W  (OMEGA_W),
+      .B_W  (FACTOR_W),
+      .OUT_W(SUM_W)
+  ) u_multiplier (
+      .a_i(stage0_omega_q),
+      .b_i(stage0_factor_q),
+      .sum_o(product_sum),
+      .carry_o(product_carry)
+  );
 
-  assign low_sum = SUM_W'(low_low_q) + (SUM_W'(low_high_q) <<< PART_W) + {stage1_theta_q, 8'd128};
+  // theta and rounding joined in one more carry-save step
+  assign addend = {stage1_theta_q, 8'd128};
+  assign final_sum = product_sum_q ^ product_carry_q ^ addend;
+  assign final_carry = ((product_sum_q & product_carry_q) | (product_sum_q & addend) |
+      (product_carry_q & addend)) << 1;
+
+  sid_angle_adder #(
+      .WIDTH(SUM_W)
+  ) u_total (
+      .a_i(final_sum),
+      .b_i(final_carry),
+      .carry_i(1'b0),
+      .sum_o(total)
+  );
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
@@ -188,23 +204,17 @@ module sid_angle_request
     stage1_axis_q <= stage0_axis_q;
     stage1_kind_q <= stage0_kind_q;
     stage1_theta_q <= stage0_theta_q;
-    low_low_q <= PRODUCT_W'(omega_low * factor_low);
-    low_high_q <= PRODUCT_W'(omega_low * factor_high);
-    high_low_q <= HIGH_W'(omega_high * factor_low);
-    high_high_q <= (HIGH_W - PART_W)'(omega_high * factor_high);
+    product_sum_q <= product_sum;
+    product_carry_q <= product_carry;
     stage2_axis_q <= stage1_axis_q;
     stage2_kind_q <= stage1_kind_q;
-    low_q <= ANGLE_W'(low_sum >> 8);
-    high_q <= high_low_q + {high_high_q, PART_W'(0)};
+    result_q <= total[SUM_W-1:8];
   end
-
-  // the high pair starts above the low byte of low_q, so only the upper bits take an add
-  assign angle_high  = high_q + low_q[ANGLE_W-1:HALF_W-8];
 
   assign write_valid = stage2_valid_q;
   assign write_axis  = stage2_axis_q;
   assign write_kind  = stage2_kind_q;
-  assign write_angle = {angle_high, low_q[HALF_W-9:0]};
+  assign write_angle = result_q;
 
   // angles in hand and requests waiting
   sid_angle_t vertex_angle_q[NUM_AXES];

@@ -15,7 +15,6 @@ module sid_cordic
   localparam int PROD_W = 2 * OPERAND_W;
   localparam int CORR_STEPS = 6;
   localparam int CORR_STEP_W = $clog2(CORR_STEPS);
-  localparam int PART_W = OPERAND_W / 2;
 
   // gain of sixteen iterations, Q2.32
   localparam logic signed [VEC_W-1:0] GAIN = 34'sd2608131497;
@@ -181,10 +180,23 @@ module sid_cordic
   assign head_quadrant = head.angle[31:30] + 2'(head.angle[29]);
   assign head_residual = $signed({{2{head.angle[29]}}, head.angle[29:0]});
 
+  // The y shifter takes its step count from a register of its own, held complemented so that
+  // synthesis keeps it apart from the step counter. This halves the load on the step counter
+  // ahead of the rotation adders.
+  logic [STEP_W-1:0] step_inverse_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || pop) begin
+      step_inverse_q <= '1;
+    end else if (core_busy_q && !last_step) begin
+      step_inverse_q <= step_inverse_q - 1'b1;
+    end
+  end
+
   // subtraction as the complement plus one
   assign rotate_up = !z_q[ANGLE_W-1];
   assign x_shifted = x_q >>> step_q;
-  assign y_shifted = y_q >>> step_q;
+  assign y_shifted = y_q >>> ~step_inverse_q;
   assign x_next = vec_add(x_q, rotate_up ? ~y_shifted : y_shifted, rotate_up);
   assign y_next = vec_add(y_q, rotate_up ? x_shifted : ~x_shifted, !rotate_up);
   assign arctangent_wide = VEC_W'(arctangent_q);
@@ -223,8 +235,7 @@ module sid_cordic
   end
 
   // Residual correction. The residual is turned into radians by shifts and adds, then r c and r s
-  // come from one multiplier in two stages: partial products of the halves of the second operand,
-  // then their sum.
+  // come from one multiplier in two stages: the product as a carry-save pair, then its sum.
   logic corr_valid_q;
   logic [CORR_STEP_W-1:0] corr_step_q;
   tag_t corr_tag_q;
@@ -233,16 +244,25 @@ module sid_cordic
   logic signed [OPERAND_W-1:0] residual_q;
   logic signed [OPERAND_W-1:0] mult_a_q;
   logic signed [OPERAND_W-1:0] mult_b_q;
-  logic signed [PART_W+OPERAND_W:0] part_low_q;
-  logic signed [PART_W+OPERAND_W-1:0] part_high_q;
+  logic [PROD_W-1:0] part_sum_q;
+  logic [PROD_W-1:0] part_carry_q;
   logic signed [PROD_W-1:0] product_q;
-  logic signed [PART_W:0] mult_b_low;
-  logic signed [PART_W-1:0] mult_b_high;
+  logic [PROD_W-1:0] part_sum;
+  logic [PROD_W-1:0] part_carry;
   logic signed [VEC_W-1:0] product_term;
   logic corr_last;
 
-  assign mult_b_low = $signed({1'b0, mult_b_q[PART_W-1:0]});
-  assign mult_b_high = mult_b_q[OPERAND_W-1:PART_W];
+  sid_angle_multiplier #(
+      .A_W  (OPERAND_W),
+      .B_W  (OPERAND_W),
+      .OUT_W(PROD_W)
+  ) u_multiplier (
+      .a_i(mult_a_q),
+      .b_i(mult_b_q),
+      .sum_o(part_sum),
+      .carry_o(part_carry)
+  );
+
   assign product_term = VEC_W'(product_q >>> 15);
   assign corr_last = corr_valid_q && (corr_step_q == CORR_STEP_W'(unsigned'(CORR_STEPS - 1)));
 
@@ -269,9 +289,9 @@ module sid_cordic
       residual_q <= OPERAND_W'(z_next);
       corr_tag_q <= core_tag_q;
     end else if (corr_valid_q) begin
-      part_low_q  <= mult_a_q * mult_b_low;
-      part_high_q <= mult_a_q * mult_b_high;
-      product_q   <= fast_add(PROD_W'(part_low_q), PROD_W'(part_high_q) << PART_W, 1'b0);
+      part_sum_q   <= part_sum;
+      part_carry_q <= part_carry;
+      product_q    <= fast_add(part_sum_q, part_carry_q, 1'b0);
       case (corr_step_q)
         3'd0: begin
           mult_a_q <= radians(residual_q);
