@@ -66,16 +66,23 @@ instruction takes one cycle to issue and five more to produce its result:
      - partial products of A[31:14] x B and A[13:0] x B on the two multipliers, each in six 3-bit
        parts of B, and the addend less D for the comparison
    * - multiply 2
-     - final product of each multiplier
+     - final product of each multiplier, the six parts reduced in carry-save form before one
+       parallel-prefix add
    * - shift
      - shifts each product into the adder window by the instruction's shift plus the exponent of B,
        adds the lower 15 bits of the two products and the addend, and in parallel of the same terms
        less D
    * - limit
-     - adds the upper bits of both sums, drops the guard bits (round half up), saturates to 32 bits,
-       selects the minimum or maximum against D from the comparison made in parallel with the sum
+     - adds the upper bits of both sums, drops the guard bits (round half up), detects overflow of
+       32 bits, and decides the minimum or maximum against D from the comparison made in parallel
+       with the sum
    * - write
-     - writes the result into the scratch or state file
+     - selects the sum, its saturated value or D, and writes the result into the scratch or state
+       file
+
+The wide adds (the upper sums, the addend less D and the final products, and the samples less their
+offsets) are written as parallel-prefix adders, and the saturation and limit selection are made at the
+write, so that every stage keeps its margin when synthesis trades speed for area.
 
 The result of an instruction issued in cycle t is written at the end of cycle t+6, and an instruction
 issued in cycle t+6 or later reads it, because an operand read in the cycle of a write takes the

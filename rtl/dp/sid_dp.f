@@ -1,4 +1,5 @@
 rtl/dp/sid_dp_pkg.sv
+rtl/dp/sid_dp_adder.sv
 rtl/dp/sid_dp_seed.sv
 rtl/dp/sid_dp_norm.sv
 rtl/dp/sid_dp_rom.sv

@@ -120,14 +120,19 @@ module sid_dp
   logic op_valid_q;
 
   // arithmetic, multiply to limiter
-  sid_wide_t result;
+  sid_wide_t sum;
+  logic overflow;
   logic limited;
+  sid_wide_t limit_value;
   sid_dp_src_t result_dst;
   sid_dp_flag_e result_flag;
   logic result_valid;
 
   // write back stage
-  sid_wide_t wb_result_q;
+  sid_wide_t wb_sum_q;
+  logic wb_overflow_q;
+  sid_wide_t wb_limit_q;
+  sid_wide_t wb_result;
   sid_dp_src_t wb_dst_q;
   logic wb_valid_q;
   logic wb_limited_q;
@@ -286,10 +291,15 @@ module sid_dp
 
   // samples less their offsets, read as operand a only, so that the subtraction stays off the
   // normaliser path
-  always_comb begin
-    for (int c = 0; c < CH_PER_AXIS; c++) begin
-      sample_value[c] = WIDE_W'(sample_q[c]) - WIDE_W'($signed(prm[PRM_OFFSET0+c][SAMPLE_W-1:0]));
-    end
+  for (genvar c = 0; c < CH_PER_AXIS; c++) begin : g_sample
+    sid_dp_adder #(
+        .WIDTH(WIDE_W)
+    ) u_offset (
+        .a_i(WIDE_W'(sample_q[c])),
+        .b_i(~WIDE_W'($signed(prm[PRM_OFFSET0+c][SAMPLE_W-1:0]))),
+        .carry_i(1'b1),
+        .sum_o(sample_value[c])
+    );
   end
 
   // predicates
@@ -476,8 +486,10 @@ module sid_dp
       .dst_i(op_dst_q),
       .flag_i(op_flag_q),
       .valid_i(op_valid_q),
-      .result_o(result),
+      .sum_o(sum),
+      .overflow_o(overflow),
       .limited_o(limited),
+      .d_o(limit_value),
       .dst_o(result_dst),
       .flag_o(result_flag),
       .valid_o(result_valid)
@@ -486,17 +498,32 @@ module sid_dp
   // write back, registered so that the result does not drive the files in its own cycle
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      wb_result_q <= '0;
+      wb_sum_q <= '0;
+      wb_overflow_q <= 1'b0;
+      wb_limit_q <= '0;
       wb_dst_q <= SRC_ZERO;
       wb_valid_q <= 1'b0;
       wb_limited_q <= 1'b0;
       wb_flag_q <= FLAG_NONE;
     end else begin
-      wb_result_q <= result;
+      wb_sum_q <= sum;
+      wb_overflow_q <= overflow;
+      wb_limit_q <= limit_value;
       wb_dst_q <= result_dst;
       wb_valid_q <= result_valid;
       wb_limited_q <= limited;
       wb_flag_q <= result_flag;
+    end
+  end
+
+  // result saturated or replaced by the limit
+  always_comb begin
+    if (wb_limited_q) begin
+      wb_result = wb_limit_q;
+    end else if (wb_overflow_q) begin
+      wb_result = {wb_sum_q[WIDE_W-1], {(WIDE_W - 1) {!wb_sum_q[WIDE_W-1]}}};
+    end else begin
+      wb_result = wb_sum_q;
     end
   end
 
@@ -506,13 +533,13 @@ module sid_dp
     for (int r = 0; r < SCRATCH_REGS; r++) begin
       scratch_next[r] = scratch_q[r];
       if (wb_valid_q && wb_dst_q == SRC_W'(r)) begin
-        scratch_next[r] = wb_result_q;
+        scratch_next[r] = wb_result;
       end
     end
-    int_d_next   = wb_valid_q && wb_dst_q == SRC_INT_D ? wb_result_q : int_d_q[axis_q];
-    int_q_next   = wb_valid_q && wb_dst_q == SRC_INT_Q ? wb_result_q : int_q_q[axis_q];
-    vlast_d_next = wb_valid_q && wb_dst_q == SRC_VLAST_D ? wb_result_q : vlast_d_q[axis_q];
-    vlast_q_next = wb_valid_q && wb_dst_q == SRC_VLAST_Q ? wb_result_q : vlast_q_q[axis_q];
+    int_d_next   = wb_valid_q && wb_dst_q == SRC_INT_D ? wb_result : int_d_q[axis_q];
+    int_q_next   = wb_valid_q && wb_dst_q == SRC_INT_Q ? wb_result : int_q_q[axis_q];
+    vlast_d_next = wb_valid_q && wb_dst_q == SRC_VLAST_D ? wb_result : vlast_d_q[axis_q];
+    vlast_q_next = wb_valid_q && wb_dst_q == SRC_VLAST_Q ? wb_result : vlast_q_q[axis_q];
   end
 
   always_ff @(posedge clk_i) begin

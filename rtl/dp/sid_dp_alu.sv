@@ -15,23 +15,20 @@ module sid_dp_alu
     input sid_dp_src_t dst_i,
     input sid_dp_flag_e flag_i,
     input logic valid_i,
-    output sid_wide_t result_o,
+    output sid_wide_t sum_o,
+    output logic overflow_o,
     output logic limited_o,
+    output sid_wide_t d_o,
     output sid_dp_src_t dst_o,
     output sid_dp_flag_e flag_o,
     output logic valid_o
 );
 
-  localparam logic signed [WINDOW_W-1:0] WIDE_MAX = {
-    {(WINDOW_W - WIDE_W + 1) {1'b0}}, {(WIDE_W - 1) {1'b1}}
-  };
-  localparam logic signed [WINDOW_W-1:0] WIDE_MIN = {
-    {(WINDOW_W - WIDE_W + 1) {1'b1}}, {(WIDE_W - 1) {1'b0}}
-  };
-
   // multiply stages
   sid_dp_product_t product_high;
   sid_dp_product_t product_low;
+
+  sid_dp_sum_t margin;
 
   sid_dp_place_t m1_place_high_q;
   sid_dp_place_t m1_place_low_q;
@@ -66,6 +63,8 @@ module sid_dp_alu
   sid_dp_upper_t upper_low;
   sid_dp_upper_t upper_addend;
   sid_dp_upper_t upper_margin;
+  logic [UPPER_W-2:0] sum_majority;
+  logic [UPPER_W-2:0] difference_majority;
   logic [SPLIT_W+1:0] sum_low;
   // the guard bits of the difference decide no comparison
   /* verilator lint_off UNUSEDSIGNAL */
@@ -73,9 +72,9 @@ module sid_dp_alu
   /* verilator lint_on UNUSEDSIGNAL */
 
   sid_dp_upper_t ad_sum_bits_q;
-  sid_dp_upper_t ad_sum_carries_q;
+  logic [UPPER_W-1:1] ad_sum_carries_q;
   sid_dp_upper_t ad_difference_bits_q;
-  sid_dp_upper_t ad_difference_carries_q;
+  logic [UPPER_W-1:1] ad_difference_carries_q;
   logic [SPLIT_W-1:0] ad_sum_q;
   logic [1:0] ad_sum_carry_q;
   logic [1:0] ad_difference_carry_q;
@@ -93,7 +92,7 @@ module sid_dp_alu
   logic below;
   logic above;
   logic signed [WINDOW_W-1:0] rounded;
-  sid_wide_t saturated;
+  logic [WINDOW_W-WIDE_W:0] rounded_top;
 
   // multipliers, the high and low parts of a against b
   sid_dp_mul u_mul_high (
@@ -110,6 +109,16 @@ module sid_dp_alu
       .a_i(a_low_i),
       .b_i(b_i),
       .product_o(product_low)
+  );
+
+  // addend less the limit
+  sid_dp_adder #(
+      .WIDTH(SUM_W)
+  ) u_margin (
+      .a_i(addend_i),
+      .b_i(~(SUM_W'(d_i) <<< GUARD_W)),
+      .carry_i(1'b1),
+      .sum_o(margin)
   );
 
   // placements decoded, and the addend less the limit for a comparison on a sum of its own
@@ -129,7 +138,7 @@ module sid_dp_alu
       m1_place_high_q <= place_control(shift_i + (SHIFT_W + 1)'(LOW_W + GUARD_W));
       m1_place_low_q <= place_control(shift_i + (SHIFT_W + 1)'(GUARD_W));
       m1_addend_q <= addend_i;
-      m1_margin_q <= addend_i - (SUM_W'(d_i) <<< GUARD_W);
+      m1_margin_q <= margin;
       m1_d_q <= d_i;
       m1_neg_p_q <= neg_p_i;
       m1_limit_q <= limit_i;
@@ -185,6 +194,11 @@ module sid_dp_alu
   assign upper_low = UPPER_W'(term_low >>> SPLIT_W);
   assign upper_addend = UPPER_W'(m2_addend_q >>> SPLIT_W);
   assign upper_margin = UPPER_W'(m2_margin_q >>> SPLIT_W);
+  assign sum_majority = (UPPER_W - 1)'((upper_high & upper_low) | (upper_high & upper_addend) |
+                                       (upper_low & upper_addend));
+  assign difference_majority = (UPPER_W - 1)'((upper_high & upper_low) |
+                                              (upper_high & upper_margin) |
+                                              (upper_low & upper_margin));
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -203,11 +217,9 @@ module sid_dp_alu
       ad_valid_q <= 1'b0;
     end else begin
       ad_sum_bits_q <= upper_high ^ upper_low ^ upper_addend;
-      ad_sum_carries_q <= ((upper_high & upper_low) | (upper_high & upper_addend) |
-                           (upper_low & upper_addend)) << 1;
+      ad_sum_carries_q <= sum_majority;
       ad_difference_bits_q <= upper_high ^ upper_low ^ upper_margin;
-      ad_difference_carries_q <= ((upper_high & upper_low) | (upper_high & upper_margin) |
-                                  (upper_low & upper_margin)) << 1;
+      ad_difference_carries_q <= difference_majority;
       ad_sum_q <= sum_low[SPLIT_W-1:0];
       ad_sum_carry_q <= sum_low[SPLIT_W+1:SPLIT_W];
       ad_difference_carry_q <= difference_low[SPLIT_W+1:SPLIT_W];
@@ -220,26 +232,39 @@ module sid_dp_alu
     end
   end
 
-  // upper adder and limiter: drops the guard bits, saturates, selects against the limit
+  // upper adders, the carry of the lower bits (at most two) entering as bit 0 of the shifted
+  // carries and as carry in
+  sid_dp_adder #(
+      .WIDTH(UPPER_W)
+  ) u_sum_high (
+      .a_i(ad_sum_bits_q),
+      .b_i({ad_sum_carries_q, |ad_sum_carry_q}),
+      .carry_i(ad_sum_carry_q[1]),
+      .sum_o(sum_high)
+  );
+
+  sid_dp_adder #(
+      .WIDTH(UPPER_W)
+  ) u_difference_high (
+      .a_i(ad_difference_bits_q),
+      .b_i({ad_difference_carries_q, |ad_difference_carry_q}),
+      .carry_i(ad_difference_carry_q[1]),
+      .sum_o(difference_high)
+  );
+
+  // guard bits dropped, saturation and the limit decided here and selected at the write
   always_comb begin
-    sum_high = ad_sum_bits_q + ad_sum_carries_q + UPPER_W'(ad_sum_carry_q);
-    difference_high = ad_difference_bits_q + ad_difference_carries_q +
-        UPPER_W'(ad_difference_carry_q);
     sum = {sum_high, ad_sum_q};
     below = difference_high[UPPER_W-1];
     above = !difference_high[UPPER_W-1] && (difference_high != '0 || ad_difference_q != '0);
     rounded = WINDOW_W'(sum >>> GUARD_W);
-    if (rounded > WIDE_MAX) begin
-      saturated = WIDE_MAX[WIDE_W-1:0];
-    end else if (rounded < WIDE_MIN) begin
-      saturated = WIDE_MIN[WIDE_W-1:0];
-    end else begin
-      saturated = rounded[WIDE_W-1:0];
-    end
+    rounded_top = rounded[WINDOW_W-1:WIDE_W-1];
+    overflow_o = rounded_top != '0 && rounded_top != '1;
     limited_o = (ad_limit_q == LIMIT_MAX && below) || (ad_limit_q == LIMIT_MIN && above);
-    result_o  = limited_o ? ad_d_q : saturated;
+    sum_o = {rounded[WINDOW_W-1], rounded[WIDE_W-2:0]};
   end
 
+  assign d_o     = ad_d_q;
   assign dst_o   = ad_dst_q;
   assign flag_o  = ad_flag_q;
   assign valid_o = ad_valid_q;
