@@ -307,6 +307,7 @@ module tb_top;
 
   `include "tb_host_tests.svh"
   `include "tb_loop_tests.svh"
+  `include "tb_review_tests.svh"
 
   initial begin
     rst_n   = 1'b0;
@@ -366,6 +367,12 @@ module tb_top;
   `SID_TEST("overcurrent_trip", test_overcurrent_trip())
   `SID_TEST("park_resume", test_park_resume())
   `SID_TEST("deadbeat_latency", test_deadbeat_latency())
+  `SID_TEST("angle_stop", test_angle_stop())
+  `SID_TEST("core_reset_trip", test_core_reset_trip())
+  `SID_TEST("lock_break_commit", test_lock_break_commit())
+  `SID_TEST("windup_hold", test_windup_hold())
+  `SID_TEST("short_hold", test_short_hold())
+  `SID_TEST("async_vertex", test_async_vertex())
 
   `undef SID_TEST
 
