@@ -3,8 +3,9 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had only the requirements and the
 plan. Each finding below gives the failing case, its severity, the change made and the test or run that
-covers it. Findings R1 to R13 come from the first review, S1 to S6 from a second review of the plan.
-A row whose test has not landed says so.
+covers it. Findings R1 to R13 come from the first review, S1 to S6 from a second review of the plan,
+and F1 from a formal proof. A row whose test has not landed says so. Tests are named as in
+``dv/tests.txt`` and run by ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -21,106 +22,132 @@ A row whose test has not landed says so.
      - high
      - The target load is a 200 kHz carrier sampled once per period, jobs 500 cycles apart. Coincident
        events remain legal and their latency is reported.
-     - not landed
+     - ``top_four_axis`` measures the latency of every job with four axes staggered a quarter period (PI; the deadbeat figure waits for the deadbeat program, ``top_deadbeat_latency`` is a known failure)
+
    * - R2
      - A sinc3 window ending at the sample event gives a current 1.5 OSR modulator periods old, and a
        matched deadbeat step reads 0.70 at the second sample.
      - high
      - The sample event is placed a programmed delay after the carrier point, centring the window on
        the vertex, and the Park angle is the vertex angle.
-     - not landed
+     - ``pwm`` (event delay after each carrier point), ``sdm_*`` (forced decimation at the first sample after the event), ``angle`` (vertex angle extrapolated back by the delay); the deadbeat two-sample step is not built yet
+
    * - R3
      - A program that reads the CORDIC mid-job can receive another axis's sine and cosine.
      - high
      - Both pairs are computed at the job event and held in the slot; no program calls the CORDIC.
-     - not landed
+     - ``angle`` (both requests at the job event), ``cordic`` (results in arrival order), ``sched`` (a slot is ready only with both pairs), ``make formal`` (formal-cordic-queue)
+
    * - R4
      - On re-arm after a low-side short the gate stage passes a high-side request in the cycle the low
        side turns off.
      - high
      - The gate stage has its own dead-time guard per leg at every override boundary.
-     - not landed
+     - ``prot`` (override entry and release with the guard), ``make formal`` (formal-prot-gates, every dead time 0 to 255)
+
    * - R5
      - A setting change that breaks lock leaves samples unsettled, no job runs and stale compares
        drive the motor.
      - high
      - PERIOD changes only at a loop boundary, gates stay off until fresh compares load, repeated lock
        loss is a lock fault and a run of events without a job trips.
-     - not landed
+     - ``pwm`` (period change at a load point, gates off after lock loss until fresh compares), ``sched`` (missed run), ``sdm_relock_osr``, ``sdm_relock_period``, ``sdm_relock_div``, ``top_osr_period_change``, ``top_lock_break_commit``
+
    * - R6
      - Bits mapped to plus and minus one wrap the 25-bit sinc3 register at positive full scale.
      - medium
      - Bits enter as 1 and 0, and half of OSR cubed is subtracted after decimation.
-     - not landed
+     - ``sdm_full_scale`` (768 ones and zeros at OSR 256, compared with lfilter)
+
    * - R7
      - Deadbeat gains of 17 to 167 per unit on 16-bit currents, sine and cosine miss the 2 LSB target.
      - high
      - Exponents on parameters, a wide multiply on 32-bit operands, and a residual-angle correction in
        the CORDIC.
-     - not landed
+     - ``dp`` (10,000 random PI jobs within 2 LSB, wide multiply), ``cordic`` (at least 24 correct bits over the full circle)
+
    * - R8
      - A one-stage adder-limiter takes about 2.7 ns at the slow corner.
      - medium
      - Two stages, with the limits compared in parallel.
-     - not landed
+     - ``make synth`` (the adder-limiter stages of the datapath meet 2.5 ns at the slow corner)
+
    * - R9
      - A low side that must turn on for the short cannot meet 10 cycles with a long dead time.
      - medium
      - The trip bound is met by all high sides off; a low side turns on one dead time later.
-     - not landed
+     - ``prot`` (low-side short timing for low-side dead times 0, 3, 40 and 255), ``make formal`` (formal-prot-gates)
+
    * - R10
      - A change from hysteresis to PI preloads the integrators with a stale voltage.
      - medium
      - On-times are measured in hysteresis mode and turned into the applied voltage.
-     - not landed (hysteresis path not built)
+     - not landed: the hysteresis path and the hysteresis-reference program are not built
+
    * - R11
      - Minimum-pulse suppression before dead time lets a too-short gate pulse through.
      - medium
      - Suppression tests the pulse as it appears at the gate.
-     - not landed
+     - ``pwm`` (minimum pulse tested at the gate, dead time included)
+
    * - R12
      - With immediate load in asynchronous mode a job close to a load point misses its deadline.
      - medium
      - With immediate load the deadline is the next sample event.
-     - not landed
+     - ``pwm`` (deadline under immediate load is the next sample event), ``sched``
+
    * - R13
      - A bit-serial scaling multiplier takes 48 cycles against a 10-cycle budget.
      - medium
      - A full 16x18 multiplier, one product per cycle.
-     - not landed
+     - ``pwm`` (reference stage within 10 cycles, full multiplier), ``make synth``
+
    * - S1
      - After the rotor stops at a mechanical limit the angle keeps being extrapolated at the last speed
        and is 90 degrees wrong after 36 ms (7 pole pairs, 60 rpm).
      - high
      - Extrapolation is limited to one count past the last edge, and the speed falls to zero after a
        programmed timeout.
-     - not landed
+     - ``angle`` (extrapolation limit and speed timeout after the rotor stops), ``top_angle_stop``
+
    * - S2
      - A core reset alone clears trip latches and the position while the host keeps the axis enabled,
        so the gates switch again with a wrong angle and no re-arm.
      - high
      - A core reset clears the axis enables and pending commits in the host, and protection leaves
        reset with a reset cause latched on every axis.
-     - not landed
+     - ``top_core_reset_trip``, ``top_reset_core_running``
+
    * - S3
      - A committed set that breaks lock stops all jobs, so a correcting commit, which waits for a job,
        never applies.
      - high
      - A commit applies without a job while the axis is disabled, tripped or issuing no jobs.
-     - not landed
+     - ``sched`` (apply without a job while disabled or tripped), ``top_lock_break_commit`` (out of lock)
+
    * - S4
      - The PI integrator winds up while the gates are off and applies full voltage at re-arm.
      - high
      - Jobs of an overridden axis hold the integrators; the first job after release initializes them.
-     - not landed
+     - ``dp`` (hold and init jobs), ``sched`` (hold and init flags), ``top_windup_hold``
+
    * - S5
      - Disable or park releases the low-side short of a tripped axis.
      - high
      - A latched trip and its safe state have priority over disable, park and gating until re-arm.
-     - not landed
+     - ``prot`` (trip priority over disable and park), ``make formal`` (formal-prot-gates), ``top_short_hold``
+
    * - S6
      - Timer-triggered sampling in asynchronous mode samples ripple and sets deadlines that cannot be met.
      - medium
      - Sampling stays at the carrier points; the timer triggers jobs on the latest samples, with the
        next tick as deadline.
-     - not landed
+     - ``pwm`` (asynchronous mode, samples at the carrier points), ``top_async_refresh``, ``top_async_vertex``
+   * - F1
+     - Found by the formal proof of the scheduler: with one late slot and two slots whose deadlines lie
+       two long carrier periods ahead, ordering by the sign of the difference of two 18-bit deadlines is
+       not an order, no slot wins and nothing is issued.
+     - high
+     - Slots are ordered by their signed slack (deadline minus time), which is a total order for every
+       legal deadline.
+     - ``make formal`` (formal-sched-pick), ``sched``

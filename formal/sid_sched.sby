@@ -7,7 +7,7 @@ pick
 safety: mode prove
 safety: depth 12
 progress: mode prove
-progress: depth 10
+progress: depth 6
 pick: mode prove
 pick: depth 12
 timeout 900

@@ -1,3 +1,10 @@
+// The progress run takes the properties that the safety run proves as given.
+`ifdef FORMAL_PROGRESS
+`define SID_PROVEN(expr) assume property (@(posedge clk_i) expr)
+`else
+`define SID_PROVEN(expr) assert property (@(posedge clk_i) expr)
+`endif
+
 module sid_sched_formal
   import sid_pkg::*;
 (
@@ -203,10 +210,11 @@ module sid_sched_formal
     samples_bad_q <= samples_bad;
   end
 
-  // absolute deadlines on the model's own time base, which does not wrap in practice
+  // absolute deadlines on the model's own time base, and the slack of each slot
   logic [MODEL_W-1:0] time_model;
   logic [NUM_AXES-1:0][MODEL_W-1:0] due;
-  logic [NUM_AXES-1:0][MODEL_W-1:0] due_q;
+  logic signed [MODEL_W-1:0] slack_model[NUM_AXES];
+  logic signed [MODEL_W-1:0] slack_model_q[NUM_AXES];
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -218,70 +226,126 @@ module sid_sched_formal
       if (trigger[n]) begin
         due[n] <= time_model + MODEL_W'(deadline[n]);
       end
-      due_q[n] <= due[n];
+      slack_model_q[n] <= slack_model[n];
     end
   end
-
-  // deadline a of axis i goes before deadline b of axis j
-  function automatic logic goes_first(input logic [MODEL_W-1:0] a, input int i,
-                                      input logic [MODEL_W-1:0] b, input int j);
-    return (a < b) || ((a == b) && (i < j));
-  endfunction
-
-  // the unit orders deadlines less than half its time range apart
-  function automatic logic comparable(input logic [MODEL_W-1:0] a, input logic [MODEL_W-1:0] b);
-    logic [MODEL_W-1:0] distance;
-    distance = (a > b) ? a - b : b - a;
-    return distance < MODEL_W'(1 << (TIME_W - 1));
-  endfunction
-
-  // The model's time, deadlines and sample check match the unit's registers. These make the
-  // safety proof inductive.
-  sid_time_t [NUM_AXES-1:0] slot_deadline;
 
   always_comb begin
     for (int n = 0; n < NUM_AXES; n++) begin
-      slot_deadline[n] = u_sched.slot_deadline[n];
+      slack_model[n] = $signed(due[n] - time_model);
     end
   end
 
-  assert property (@(posedge clk_i) !checking || (time_model[TIME_W-1:0] == u_sched.time_q));
-  assert property (@(posedge clk_i) !checking || (samples_bad == u_sched.sample_bad));
+  // slack a of axis i goes before slack b of axis j
+  function automatic logic goes_first(input logic signed [MODEL_W-1:0] a, input int i,
+                                      input logic signed [MODEL_W-1:0] b, input int j);
+    return (a < b) || ((a == b) && (i < j));
+  endfunction
 
-  for (genvar n = 0; n < NUM_AXES; n++) begin : g_deadline
-    assert property (@(posedge clk_i)
-        !checking || !u_sched.slot_trig[n] || (due[n][TIME_W-1:0] == slot_deadline[n]));
+  // A slot still triggered LATE_MAX cycles after its deadline is refilled or emptied. Job events
+  // of a running axis come at least once per carrier period or timer period, so a slot that is
+  // neither issued nor skipped is refilled long before.
+  localparam int LATE_MAX = DEADLINE_MAX - 1;
+  localparam logic signed [MODEL_W-1:0] SLACK_MIN = MODEL_W'(-LATE_MAX);
+  localparam logic signed [MODEL_W-1:0] SLACK_MAX = MODEL_W'(DEADLINE_MAX - 1);
+
+  logic [NUM_AXES-1:0] slack_low;
+  logic [NUM_AXES-1:0] slack_legal;
+
+  always_comb begin
+    for (int n = 0; n < NUM_AXES; n++) begin
+      slack_low[n]   = slack_model[n] <= SLACK_MIN;
+      slack_legal[n] = (slack_model[n] >= SLACK_MIN) && (slack_model[n] <= SLACK_MAX);
+    end
   end
 
+  for (genvar n = 0; n < NUM_AXES; n++) begin : g_late
+    assume property (@(posedge clk_i)
+        !(u_sched.slot_trig[n] && slack_low[n]) || trigger[n] || emptied[n]);
+  end
+
+  // The model's time, deadlines and sample check match the unit's registers, the slack of every
+  // triggered slot lies from -LATE_MAX to DEADLINE_MAX - 1 and equals the unit's slack, and the
+  // registered order is the slack order of the cycle before. These make the proofs inductive.
+  sid_time_t [NUM_AXES-1:0] slot_deadline;
+  logic signed [TIME_W-1:0] slack_unit_q[NUM_AXES];
+  logic [NUM_AXES-1:0][NUM_AXES-1:0] earlier_unit_q;
+  logic [NUM_AXES-1:0][NUM_AXES-1:0] slack_order_q;
+
+  always_comb begin
+    for (int n = 0; n < NUM_AXES; n++) begin
+      slot_deadline[n]  = u_sched.slot_deadline[n];
+      earlier_unit_q[n] = u_sched.earlier_q[n];
+      for (int m = 0; m < NUM_AXES; m++) begin
+        slack_order_q[n][m] = (slack_unit_q[n] < slack_unit_q[m]) ||
+            ((slack_unit_q[n] == slack_unit_q[m]) && (n <= m));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int n = 0; n < NUM_AXES; n++) begin
+      slack_unit_q[n] <= u_sched.slack[n];
+    end
+  end
+
+  // Slots triggered in both cycles keep their deadlines, so for them the registered order is also
+  // the order of the model's slack in this cycle.
+  logic [NUM_AXES-1:0] held;
+  logic [NUM_AXES-1:0][NUM_AXES-1:0] slack_order;
+
+  always_comb begin
+    for (int n = 0; n < NUM_AXES; n++) begin
+      held[n] = u_sched.slot_trig[n] && !trigger_q[n];
+      for (int m = 0; m < NUM_AXES; m++) begin
+        slack_order[n][m] = (m == n) || goes_first(slack_model[n], n, slack_model[m], m);
+      end
+    end
+  end
+
+  `SID_PROVEN(!checking || (time_model[TIME_W-1:0] == u_sched.time_q));
+  `SID_PROVEN(!checking || (samples_bad == u_sched.sample_bad));
+
+  for (genvar n = 0; n < NUM_AXES; n++) begin : g_deadline
+    `SID_PROVEN(!checking || !u_sched.slot_trig[n] || (due[n][TIME_W-1:0] == slot_deadline[n]));
+    `SID_PROVEN(!checking || !u_sched.slot_trig[n] || slack_legal[n]);
+    `SID_PROVEN(
+        !checking || !u_sched.slot_trig[n] || (slack_model[n] == MODEL_W'(u_sched.slack[n])));
+    `SID_PROVEN(!checking || (earlier_unit_q[n] == slack_order_q[n]));
+    `SID_PROVEN(!checking || !held[n] || (((earlier_unit_q[n] ^ slack_order[n]) & held) == '0));
+  end
+
+  `SID_PROVEN(!checking || !(u_sched.reserve_valid && u_sched.issue_q));
+
   // issue handshake
-  assert property (@(posedge clk_i) !checking || !job.issue || (en_dp_q && !busy_q && !park_stop_q));
-  assert property (@(posedge clk_i) !checking || !(job.issue && issue_q));
+  `SID_PROVEN(!checking || !job.issue || (en_dp_q && !busy_q && !park_stop_q));
+  `SID_PROVEN(!checking || !(job.issue && issue_q));
 
   // exactly once per trigger
   for (genvar n = 0; n < NUM_AXES; n++) begin : g_once
-    assert property (@(posedge clk_i) !checking || !issued[n] || outstanding[n]);
-    assert property (@(posedge clk_i) !checking || !skipped[n] || outstanding[n]);
-    assert property (@(posedge clk_i) !checking || !(issued[n] && skipped[n]));
-    assert property (@(posedge clk_i)
+    `SID_PROVEN(!checking || !issued[n] || outstanding[n]);
+    `SID_PROVEN(!checking || !skipped[n] || outstanding[n]);
+    `SID_PROVEN(!checking || !(issued[n] && skipped[n]));
+    `SID_PROVEN(
         !checking || !(trigger_q[n] && outstanding[n] && !issued[n] && !skipped[n]) || overrun[n]);
-    assert property (@(posedge clk_i) !checking || (outstanding[n] == slot_trig_q[n]));
-    assert property (@(posedge clk_i) !checking || !issued[n] || !samples_bad_q[n]);
+    `SID_PROVEN(!checking || (outstanding[n] == slot_trig_q[n]));
+    `SID_PROVEN(!checking || !issued[n] || !samples_bad_q[n]);
   end
 
-  // earliest deadline first among the slots that may be picked
+  // earliest deadline first, by slack, among the slots that may be picked
   logic [NUM_AXES-1:0][NUM_AXES-1:0] passed_over;
 
   always_comb begin
     for (int n = 0; n < NUM_AXES; n++) begin
       for (int m = 0; m < NUM_AXES; m++) begin
-        passed_over[n][m] = (m != n) && ready_q[m] && comparable(due_q[m], due_q[n]) &&
-            goes_first(due_q[m], m, due_q[n], n);
+        passed_over[n][m] = (m != n) && ready_q[m] &&
+            goes_first(slack_model_q[m], m, slack_model_q[n], n);
       end
     end
   end
 
   for (genvar n = 0; n < NUM_AXES; n++) begin : g_order
-    assert property (@(posedge clk_i) !checking || !issued[n] || reserve_q || (passed_over[n] == '0));
+    `SID_PROVEN(!checking || !issued[n] || reserve_q || (passed_over[n] == '0));
   end
 
 `ifdef FORMAL_PICK
@@ -312,8 +376,7 @@ module sid_sched_formal
 
 `ifdef FORMAL_PROGRESS
   // Free cycles that a ready slot has waited. The count restarts while a commit is prepared or
-  // applied, when another axis is triggered with an earlier deadline, and while two ready slots
-  // have deadlines too far apart to compare.
+  // applied, and when another axis is triggered with a smaller slack.
   logic datapath_free;
   logic apply_q;
   logic [NUM_AXES-1:0] overtaken;
@@ -330,27 +393,49 @@ module sid_sched_formal
     apply_q <= |cfg.apply;
   end
 
+  assert property (@(posedge clk_i) !checking || (apply_q == |u_sched.apply_hold_q));
+
   always_comb begin
     for (int n = 0; n < NUM_AXES; n++) begin
       overtaken[n] = 1'b0;
       for (int m = 0; m < NUM_AXES; m++) begin
-        logic [MODEL_W-1:0] new_due;
         logic first;
-        logic far;
-        new_due = time_model + MODEL_W'(deadline[m]);
-        first = goes_first(new_due, m, due[n], n);
-        far = !comparable(new_due, due[n]);
-        if ((m != n) && trigger[m] && (first || far)) begin
+        first = goes_first(MODEL_W'(deadline[m]), m, slack_model[n], n);
+        if ((m != n) && trigger[m] && first) begin
           overtaken[n] = 1'b1;
-        end
-        for (int j = 0; j < NUM_AXES; j++) begin
-          if (u_sched.ready[m] && u_sched.ready[j] && !comparable(due[m], due[j])) begin
-            overtaken[n] = 1'b1;
-          end
         end
       end
       restart[n] = !rst_ni || !u_sched.ready[n] || u_sched.issue_control[n] || overtaken[n] ||
           (commit_pending != '0) || (cfg.apply != '0) || apply_q;
+    end
+  end
+
+  // The wait so far plus two cycles for every triggered slot ahead, one for a blocking issue, two
+  // for a reservation of a ready slot not ahead and one for a reservation to be dropped never
+  // exceeds the bound. This makes the count inductive.
+  localparam int WORST_W = WAIT_W + 2;
+
+  logic [NUM_AXES-1:0][WORST_W-1:0] wait_worst;
+
+  always_comb begin
+    for (int n = 0; n < NUM_AXES; n++) begin
+      wait_worst[n] = WORST_W'(wait_count[n]) + WORST_W'(u_sched.issue_q);
+      for (int m = 0; m < NUM_AXES; m++) begin
+        logic ahead;
+        logic reserved;
+        ahead = (m != n) && u_sched.slot_trig[m] &&
+            goes_first(slack_model[m], m, slack_model[n], n);
+        if (ahead) begin
+          wait_worst[n] = wait_worst[n] + WORST_W'(2);
+        end
+        reserved = (m != n) && u_sched.reserve_valid &&
+            (u_sched.reserve_axis == AXIS_W'(unsigned'(m)));
+        if (reserved && !u_sched.ready[m]) begin
+          wait_worst[n] = wait_worst[n] + WORST_W'(1);
+        end else if (reserved && !ahead) begin
+          wait_worst[n] = wait_worst[n] + WORST_W'(2);
+        end
+      end
     end
   end
 
@@ -364,6 +449,8 @@ module sid_sched_formal
     end
 
     assert property (@(posedge clk_i) !checking || (wait_count[n] <= WAIT_W'(WAIT_BOUND)));
+    assert property (@(posedge clk_i)
+        !checking || !u_sched.ready[n] || (wait_worst[n] <= WORST_W'(WAIT_BOUND)));
   end
 `endif
 

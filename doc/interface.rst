@@ -1,0 +1,2770 @@
+====================================
+Siderite-FOC interface specification
+====================================
+
+Siderite-FOC closes the current loops of four permanent-magnet motors. Each axis n (0 to 3) owns four
+sigma-delta channels 4n to 4n+3 (phase currents a, b and c on channels 4n to 4n+2, the DC-link voltage
+on channel 4n+3), an encoder and three Hall inputs, three driver-fault inputs and six gate outputs.
+One datapath computes the control laws of all four axes, one job per sample event, scheduled by
+deadline. This document specifies what is seen at the ports and registers of ``sid_foc_top``. Each
+unit's section gives its register fields, its timing and the outcome wherever requests meet on one
+address or resource.
+
+Block ports
+===========
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - width
+     - function
+   * - ``clk_i``
+     - in
+     - 1
+     - clock, 400 MHz; every register of the block runs on it or on a gated copy of it
+   * - ``rst_ni``
+     - in
+     - 1
+     - core reset, synchronous, active low
+   * - ``presetn_i``
+     - in
+     - 1
+     - host reset, synchronous, active low
+   * - ``paddr_i``
+     - in
+     - 14
+     - APB4 byte address
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``pwdata_i``
+     - in
+     - 32
+     - APB4 write data
+   * - ``pstrb_i``
+     - in
+     - 4
+     - APB4 write strobes
+   * - ``pprot_i``
+     - in
+     - 3
+     - APB4 protection, accepted and ignored
+   * - ``prdata_o``
+     - out
+     - 32
+     - APB4 read data, zero outside a successful read
+   * - ``pready_o``
+     - out
+     - 1
+     - APB4 ready, low while ``presetn_i`` is asserted
+   * - ``pslverr_o``
+     - out
+     - 1
+     - APB4 error
+   * - ``sd_clk_o``
+     - out
+     - 16
+     - modulator clock of channel c, held low while the channel is disabled
+   * - ``sd_clk_ret_i``
+     - in
+     - 4
+     - modulator clock returned by axis n's modulators, asynchronous
+   * - ``sd_data_i``
+     - in
+     - 16
+     - modulator bit stream of channel c, asynchronous
+   * - ``enc_a_i``, ``enc_b_i``, ``enc_z_i``
+     - in
+     - 4 each
+     - encoder of axis n, asynchronous
+   * - ``hall_i``
+     - in
+     - 12
+     - Hall inputs of axis n on bits 3n to 3n+2, asynchronous
+   * - ``drv_fault_ni``
+     - in
+     - 12
+     - driver fault of axis n, leg k on bit 3n+k, active low, asynchronous
+   * - ``gate_o``
+     - out
+     - 24
+     - axis n, leg k: bit 6n+2k high side, bit 6n+2k+1 low side, registered
+   * - ``irq_o``
+     - out
+     - 5
+     - bit n interrupt of axis n, bit 4 block events, registered, active high
+
+Asynchronous inputs pass a two-flop synchronizer, so they are seen two cycles after they settle.
+Legs are numbered a, b, c as k = 0, 1, 2.
+
+Clocks, resets and power domains
+================================
+
+There is one clock. The modulator clocks are divided from it and the bit streams are sampled on it, so
+the block has no second clock domain. The datapath, the CORDIC, the filters and modulator of each axis
+and the capture buffer run on gated copies of ``clk_i``, one clock gate each, whose enables come from
+the power manager. Protection, the gate stage, the encoder tracking, the scheduler, the power manager
+and the host registers are never gated.
+
+Both resets are synchronous. ``rst_ni`` resets every unit but the host interface and ``presetn_i``
+resets the host interface alone. While either reset is asserted every clock gate is enabled, so every
+register sees the reset. What each reset does to the registers is given in the host section, and
+what it does to a unit's state in the unit's section. After a core reset every axis is disabled and
+has a reset cause latched in protection, so no gate turns on until software has enabled the axis,
+committed a parameter set and re-armed it.
+
+Number formats
+==============
+
+Currents, voltages and references at the registers are Q1.15 per unit (``0x7FFF`` is just below
+1.0). Angles are unsigned 32-bit fractions of an electrical turn. Coefficients are a signed 18-bit
+mantissa in bits [17:0] with a signed 6-bit exponent in bits [29:24], of value mant x 2^(exp - 17).
+
+Host interface and register map
+===============================
+
+The host interface is an APB4 slave with a 14-bit byte address and 32-bit data. It holds the
+register file: global control, and per axis the control register, the command register, the current
+references, interrupt state, the direct configuration words, and the shadow and active parameter sets.
+Live status comes from the units and is read through the same map.
+
+APB transfers
+-------------
+
+Register accesses complete with no wait state: PREADY is high in the first access-phase cycle. Read data
+is captured in the setup cycle (PSEL high, PENABLE low), so a read returns the register value of that
+cycle, also in back-to-back transfers where PSEL stays high. A write takes effect at the clock edge that ends the access phase. PPROT is accepted
+and ignored. PSTRB selects the bytes written to a read-write register; bytes whose strobe is low keep
+their value, and a write with PSTRB zero changes nothing but completes normally. For write-one-to-clear
+and command registers only the strobed bytes act.
+
+A transfer answers PSLVERR in these cases, and then a write changes nothing and a read returns zero:
+
+* the address is not mapped, or PADDR[1:0] is not zero;
+* a write to a read-only register or block;
+* a write to a shadow parameter word of an axis whose commit is pending;
+* an access that needs the core (marked *core* below) while ``rst_ni`` is asserted in the access-phase
+  cycle.
+
+Reserved bits of every register read as zero and ignore writes.
+
+Resets
+------
+
+``presetn_i`` resets the host alone: every register below returns to its reset value, every pending
+commit is dropped and the interrupt state is cleared. The axis enables go low, so every axis goes to
+all-off through the normal path. While ``presetn_i`` is asserted PREADY is held low, so a transfer that
+is in its access phase then completes only after the reset has ended, against the reset values.
+
+``rst_ni`` resets the core. While it is asserted, accesses marked *core* answer PSLVERR and all other
+accesses complete normally. A core reset also clears every ``AX_CTRL.ENABLE`` bit and every pending
+commit, so an axis drives no gate after a core reset until software enables it and re-arms it
+(protection leaves core reset with a reset cause latched on every axis). The active parameter set is a
+host register and is kept, so a new commit is not needed for the PI law. Other host
+registers keep their values across a core reset. Because protection leaves a core reset with its reset
+cause latched on every axis, AX_IRQ_STATUS.TRIP of every axis reads 1 after a core reset.
+
+Global registers
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x51D00100
+     - block identifier
+   * - 0x004
+     - GLB_CTRL
+     - RW
+     - 0
+     - [0] PARK, park request (the power manager enters park while it is set)
+   * - 0x008
+     - GLB_CMD
+     - WO, core
+     - 0
+     - [0] RESTART, restart every carrier at its phase offset; [1] CAP_TRIGGER, software capture
+       trigger. Writing 1 gives a one-cycle pulse; reads return 0.
+   * - 0x00C
+     - SDM_DIV
+     - RW
+     - 20
+     - [5:0] modulator clock divider, see the sigma-delta bank
+   * - 0x010
+     - GLB_STATUS
+     - RO, core
+     - \-
+     - power manager status, see the power manager
+   * - 0x014
+     - GLB_IRQ_STATUS
+     - W1C
+     - 0
+     - [0] CAP_TRIGGERED, [1] PARKED
+   * - 0x018
+     - GLB_IRQ_ENABLE
+     - RW
+     - 0
+     - same bits as GLB_IRQ_STATUS
+   * - 0x020
+     - CAP_CTRL
+     - RW
+     - 0
+     - capture control, see the capture buffer
+   * - 0x024
+     - CAP_STATUS
+     - RO, core
+     - \-
+     - capture status, see the capture buffer
+   * - 0x040 + 4i
+     - PM_COUNT[i], i = 0..7
+     - RO, core
+     - \-
+     - power manager counters: 0 total cycles, 1 datapath, 2 CORDIC, 3..6 axis 0..3, 7 capture
+
+Every other offset below 0x1000 is unmapped.
+
+Axis registers
+--------------
+
+Axis n (0 to 3) occupies 0x1000 + 0x400 n to 0x13FF + 0x400 n.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset in axis
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - AX_CTRL
+     - RW
+     - 0
+     - [0] ENABLE; [7:4] CH_EN, channel enables; [8] SAFE, safe state (0 all-off, 1 low-side short);
+       [9] ANGLE_SRC (0 encoder, 1 Hall); [10] CAPTURE, records of this axis go to the capture buffer.
+       ENABLE is also cleared by a core reset.
+   * - 0x004
+     - AX_CMD
+     - RW, core
+     - 0
+     - [0] COMMIT: writing 1 requests the shadow set to be applied; reads 1 while the commit is pending.
+       [1] REARM: writing 1 re-arms protection (one-cycle pulse); reads 0.
+   * - 0x008
+     - AX_REF
+     - RW
+     - 0
+     - [15:0] d current reference, [31:16] q current reference, Q1.15; both are sampled together
+       when a job of the axis is issued
+   * - 0x00C
+     - AX_IRQ_STATUS
+     - W1C
+     - 0
+     - [0] TRIP, [1] OVERRUN, [2] LOCK_LOST, [3] INDEX, [4] APPLIED, [5] SKIPPED
+   * - 0x010
+     - AX_IRQ_ENABLE
+     - RW
+     - 0
+     - same bits as AX_IRQ_STATUS
+   * - 0x100 + 4w
+     - CFG[w], w = 0..63
+     - RW
+     - 0
+     - direct configuration words, effective at once; fields are given by the unit that owns each
+       word (0 to 15 sigma-delta bank, 16 to 23 modulator, 24 to 31 angle, 32 to 39 protection,
+       40 to 47 scheduler, 48 to 55 datapath, 56 to 63 reserved)
+   * - 0x200 + 4w
+     - PRM_SHADOW[w], w = 0..31
+     - RW
+     - 0
+     - shadow parameter set; a write while the commit is pending answers PSLVERR
+   * - 0x280 + 4w
+     - PRM_ACTIVE[w], w = 0..31
+     - RO
+     - 0
+     - active parameter set, a copy of the shadow set made when the commit was applied
+   * - 0x300 + 4w
+     - STATUS[w], w = 0..63
+     - RO, core
+     - \-
+     - live status: 0 to 15 sigma-delta bank, 16 to 23 angle, 24 to 31 protection, 32 to 39
+       scheduler, 40 to 47 modulator, 48 to 55 datapath, 56 to 63 read zero
+
+Offsets 0x014 to 0x0FF of an axis are unmapped. The capture window at 0x2000 to 0x2FFF is unmapped
+until the capture buffer is part of the block, and every address from 0x3000 up is unmapped.
+
+Parameter sets and commit
+-------------------------
+
+Software writes the shadow words of an axis and then writes AX_CMD.COMMIT. The commit stays pending
+until the scheduler applies it, normally together with the axis's next job issue (see the scheduler).
+In the cycle after the scheduler's apply, every active word takes the shadow value and COMMIT clears.
+The active set therefore changes atomically, and a shadow write while the commit is pending is refused
+with PSLVERR, so the copied set is exactly the one committed. A commit write while a commit is already
+pending changes nothing. A commit write that completes in the same cycle as the copy leaves a new
+commit pending, of the same shadow set.
+
+The scheduler's apply sets AX_IRQ_STATUS.APPLIED.
+
+Interrupts
+----------
+
+Each axis has an interrupt line ``irq_o[n]``, high while any bit of AX_IRQ_STATUS is set with its
+enable bit; ``irq_o[4]`` does the same for GLB_IRQ_STATUS and GLB_IRQ_ENABLE. A status bit is set by
+its event and cleared by writing 1 to it. When an event and a clearing write meet in one cycle, the
+bit stays set. The lines are registered (one cycle after the status bit).
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - shadow write and the apply of its axis's commit
+     - the write answers PSLVERR while the commit is pending, including the cycle of the copy
+   * - commit write and the copy of an earlier commit
+     - the copy happens and the new commit stays pending
+   * - interrupt event and write-one-to-clear of the same bit
+     - the bit stays set
+   * - re-arm and a new trip
+     - see protection
+   * - core reset and a commit or enable write
+     - the core reset wins: the enable and the commit are cleared
+
+Sigma-delta demodulator bank
+============================
+
+The bank serves sixteen sigma-delta channels, four per axis. Channel c of axis n uses pin index
+4n + c, and channel 3 of every axis measures the DC-link voltage. One divider on ``clk_i`` produces the
+modulator clock for all sixteen ``sd_clk_o`` pins. Each channel captures its bit stream at a programmed
+delay after the divider's internal rising edge and feeds the bit, as 1 or 0, to two filters: a sinc3
+data filter whose decimation is locked to the axis's sample events, and a fast sinc comparator filter
+with high and low thresholds. The bank also detects stuck bit streams and a missing modulator clock.
+
+The divider, the pins, the synchronizers, the bit capture, the decimation control and the fault
+detectors run on ``clk_i``. The filter arithmetic of axis n runs on the gated axis clock
+``clk_axis_i[n]``. Every flag that reaches protection (threshold flags, stuck bit, missing clock, lock
+fault) is a ``clk_i`` register.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - function
+   * - clk_i
+     - in
+     - 1
+     - 400 MHz clock
+   * - rst_ni
+     - in
+     - 1
+     - core reset, synchronous, active low
+   * - clk_axis_i
+     - in
+     - 4
+     - axis clocks, ``clk_i`` gated by ``pm.en_axis[n]`` through the clock-gate wrapper; the filters
+       of axis n run on bit n, and the bank feeds them only in cycles whose enable is high
+   * - sd_clk_o
+     - out
+     - 16
+     - modulator clock of channel 4n + c, a register output
+   * - sd_clk_ret_i
+     - in
+     - 4
+     - returned modulator clock of axis n, asynchronous
+   * - sd_data_i
+     - in
+     - 16
+     - bit stream of channel 4n + c, asynchronous
+   * - cfg
+     - modport sdm
+     - \-
+     - ``sdm_div``, ``axis_enable``, ``ch_enable``, CFG words 0 to 15 of each axis in; STATUS words 0
+       to 15 and ``evt_lock_lost`` out
+   * - pm
+     - modport unit
+     - \-
+     - ``en_axis`` (axis domain enable) in
+   * - events
+     - modport bank
+     - \-
+     - ``sample_event`` in
+   * - sample
+     - modport bank
+     - \-
+     - ``valid``, ``data``, ``settled``, ``fault`` out
+   * - comp
+     - modport bank
+     - \-
+     - ``valid``, ``value``, ``over_high``, ``under_low``, ``current_pos``, ``current_neg`` out
+   * - fault
+     - modport sdm
+     - \-
+     - ``stuck``, ``clk_missing``, ``lock_fault`` out, levels per axis
+
+Timing below counts ``clk_i`` cycles. A register written at the end of cycle t shows its new value in
+cycle t + 1, and an input "sampled at the end of cycle t" is the value a flop takes at the clock edge
+that ends cycle t.
+
+Modulator clock
+---------------
+
+The divider counter K counts 0, 1, ..., D - 1 and wraps to 0. D is the active divider. In the last
+cycle of every modulator period (K = D - 1) and in every cycle of core reset, D for the next period is
+taken from ``cfg.sdm_div`` (REG_SDM_DIV), clamped to 16..40. The counter resets to 0, so the first
+cycle after reset has K = 0. A cycle with K = 0 is a tick, the internal rising edge. Let H = floor(D / 2).
+
+Pin i of axis n, channel c has a gate register G, written at the end of every cycle with K >= H with
+the channel's enable E = ``axis_enable[n]`` and ``ch_enable[n][c]`` and ``pm.en_axis[n]``. G resets
+to 0. The pin is the register
+
+  sd_clk_o[i] in cycle t + 1 = (K(t) < H) and G(t).
+
+The pin is therefore high in the cycles with K = 1 to H and low for the other D - H cycles, it rises at
+the clock edge that ends a tick, and it is only switched on or off during its low phase, so a channel
+that is enabled or disabled never shows a shortened pulse. The channel is active in a cycle when E and
+G are both 1. Its filters and detectors run only while it is active.
+
+An axis runs while ``axis_enable[n]`` and ``pm.en_axis[n]`` are both high. The axis is therefore
+stopped while disabled, while parked and in the cycle before its domain enable rises.
+
+Bit capture
+-----------
+
+Each channel has a capture delay S, taken from its DELAY field, together with D, in the last cycle of
+every modulator period and during reset. S is clamped to D - 1 of the new D taken in the same cycle, so
+a smaller divider never leaves a delay that the counter does not reach. In the cycle t with K = S the
+channel captures the output of its two-flop synchronizer, which is ``sd_data_i[i]`` sampled at the end
+of cycle t - 2. This is the bit b(p) of modulator period p (the period that starts with tick T(p)). It
+enters both filters at the next tick, T(p + 1).
+
+If the modulator changes its output just after the clock edge at which ``sd_clk_o`` rises (the edge
+that ends T(p)), a delay S of 3 or more captures that new bit in period p, and S - 3 cycles are left for
+external delay. Delays of 0 to 2 capture the bit of the previous pulse.
+
+Strobes and filter input
+------------------------
+
+Every tick of a running axis is a strobe of that axis. All four channels of an axis take their bits at
+the same strobe.
+
+* The first strobe after an axis starts running is its start strobe. It clears both filters of every
+  channel, sets the decimation and comparator counters to zero, takes OSR, comparator order and
+  comparator OSR from the CFG words and enters no bit.
+* At a later strobe, a channel that is active but has not been active without a break since the
+  previous strobe of its axis is cleared and its bit is dropped (its clear strobe). A decimation at a
+  channel's clear strobe gives raw = 0 for that channel and leaves its comb registers at zero.
+* At every other strobe each active channel enters its bit b(p) of the period just ended. The bits of
+  inactive channels are ignored.
+
+A cleared filter has every integrator and comb register at zero. The samples x(0), x(1), ... of a
+channel are the bits it entered since its last clear, in order.
+
+Data filter
+-----------
+
+The data filter is a third-order CIC with decimation ratio R (the OSR, 16 to 256) and 25-bit registers.
+All arithmetic is modulo 2^25. At each sample m:
+
+  I1(m) = I1(m-1) + x(m), I2(m) = I2(m-1) + I1(m), I3(m) = I3(m-1) + I2(m)
+
+with zero before the first sample. At a decimation at sample m, with the comb registers A1, A2, A3
+holding their values from the previous decimation (zero after a clear):
+
+  c1 = I3(m) - A1, c2 = c1 - A2, raw = c2 - A3, then A1 = I3(m), A2 = c1, A3 = c2.
+
+The output is data = raw - floor(R^3 / 2), read as a 25-bit two's complement number, where R is the OSR
+that was in effect for the interval ending at this decimation.
+
+When the last three decimation intervals were all exactly R samples, raw equals the sinc3 response to
+the last 3R - 2 samples. With h = boxcar(R) convolved with itself twice (length 3R - 2, sum R^3),
+
+  raw = y(m), y = scipy.signal.lfilter(h, 1, x),
+
+with zero initial state from the channel's clear. The output spans 0 to R^3 (2^24 at OSR 256), so it
+never wraps, and data spans -floor(R^3 / 2) to R^3 - floor(R^3 / 2). While the intervals are irregular
+(after a restart) the recurrences above still define the output exactly.
+
+Decimation and lock
+-------------------
+
+The decimation counter Q of an axis counts samples since the last decimation. At every strobe but
+the start strobe Q advances by one, whether or not a channel is active, and the strobe is at its
+boundary when this makes Q equal to R.
+
+A ``sample_event[n]`` pulse forces a decimation at the first strobe in the same cycle as the event or
+after it. An event sets a pending flag, and the strobe that finds the pending flag or an event in its own
+cycle takes the forced decimation and clears the flag. Two events before one strobe give one forced
+decimation. The pending flag is cleared while the axis is stopped, and the start strobe does not take
+it, so an event up to and including the start strobe forces the decimation at the next strobe.
+
+A decimation happens at a strobe at its boundary or with a forced decimation, and Q returns to zero.
+Between events the filter therefore keeps decimating every R samples, and only forced decimations are
+output on the sample interface.
+
+A forced decimation at its boundary finds the axis locked. A forced decimation off its boundary restarts
+the counter there: the decimation is computed, Q returns to zero, and the axis is unlocked. This is a
+lock loss, with these effects:
+
+* ``cfg.evt_lock_lost[n]`` is high for one cycle, the cycle after the strobe;
+* the run of consecutive lock losses (LOSS_RUN) and the loss counter (LOSSES) count up, saturating;
+* every channel's settling count restarts (see settling).
+
+A forced decimation at its boundary sets LOSS_RUN to zero. The first forced decimation after the axis's
+start strobe only aligns the counter: off its boundary it restarts the counter like a lock loss, but
+raises no event and counts no loss. LOSS_RUN is zero while the axis is stopped.
+
+``fault.lock_fault[n]`` is a register. It is high in cycle t + 1 when in cycle t the axis runs,
+LOCK_LIMIT is not zero and LOSS_RUN (after the update of cycle t) is at least LOCK_LIMIT. A change of
+LOCK_LIMIT therefore acts from the next cycle and does not wait for a strobe.
+
+Lock holds when the interval between sample events is a whole number of R x D clock cycles, because every
+event then finds the same position within the modulator period and the same count. Event intervals are
+2 x PERIOD cycles when sampling at one vertex, PERIOD at both vertices and PERIOD / 2 at four points per
+period, with PERIOD = 400e6 / (2 f) for a carrier f. The table lists every divider that allows lock and
+the OSR values that go with it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - carrier
+     - sampling
+     - interval
+     - divider: OSR
+   * - 20 kHz
+     - one vertex
+     - 20000
+     - 16: 25, 50, 125, 250. 20: 20, 25, 40, 50, 100, 125, 200, 250. 25: 16, 20, 25, 32, 40, 50, 80,
+       100, 160, 200. 32: 25, 125. 40: 20, 25, 50, 100, 125, 250
+   * - 20 kHz
+     - both vertices
+     - 10000
+     - 16: 25, 125. 20: 20, 25, 50, 100, 125, 250. 25: 16, 20, 25, 40, 50, 80, 100, 200. 40: 25, 50,
+       125, 250
+   * - 20 kHz
+     - four per period
+     - 5000
+     - 20: 25, 50, 125, 250. 25: 20, 25, 40, 50, 100, 200. 40: 25, 125
+   * - 100 kHz
+     - one vertex
+     - 4000
+     - 16: 25, 50, 125, 250. 20: 20, 25, 40, 50, 100, 200. 25: 16, 20, 32, 40, 80, 160. 32: 25, 125.
+       40: 20, 25, 50, 100
+   * - 100 kHz
+     - both vertices
+     - 2000
+     - 16: 25, 125. 20: 20, 25, 50, 100. 25: 16, 20, 40, 80. 40: 25, 50
+   * - 100 kHz
+     - four per period
+     - 1000
+     - 20: 25, 50. 25: 20, 40. 40: 25
+   * - 200 kHz
+     - one vertex
+     - 2000
+     - 16: 25, 125. 20: 20, 25, 50, 100. 25: 16, 20, 40, 80. 40: 25, 50
+   * - 200 kHz
+     - both vertices
+     - 1000
+     - 20: 25, 50. 25: 20, 40. 40: 25
+   * - 200 kHz
+     - four per period
+     - 500
+     - 20: 25. 25: 20
+
+Settling
+--------
+
+A channel's settling count F is the number of samples it has entered since its last restart point. The
+restart points are its clear strobe, and every decimation of its axis that restarted the counter off its
+boundary or changed the OSR. The sample entered at a restarting decimation belongs to the interval before
+it and is not counted.
+
+At a forced decimation, ``settled[n][c]`` is 1 when the channel is active, the decimation was at its
+boundary, and F (including the sample of this strobe) is at least 3R. When it is 1 the output is the
+exact sinc3 value given above. A new channel, a lock loss or an OSR change therefore reads unsettled for
+three full decimations.
+
+Sample interface
+----------------
+
+For a forced decimation at strobe T, ``sample.valid[n]`` is high in cycle T + 7. The strobe comes
+at most D cycles after the sample event, so ``sample.valid`` follows its event by at most D + 7 cycles. In that cycle
+``data[n][c]`` and ``settled[n][c]`` hold the decimation's result, and they keep it until the next valid.
+A channel that was not active at strobe T reads data 0 at that valid. ``settled`` of a channel that
+stops being active goes low in the next cycle. The latency from a sample event in cycle t is T - t + 7
+cycles, T - t being 0 to D - 1.
+
+``data[n][c]`` reads zero while the channel is inactive. When the channel becomes active again (after a
+channel disable, an axis stop, park or core reset) it reads zero from its first active cycle until the
+next valid of its axis, so a value from before the stop is never shown. SDM_DATA follows ``data``.
+
+``sample.fault[n][c]`` is the live level stuck[c] or clk_missing[n] of the axis.
+
+When an axis stops, its decimations in flight are dropped, so no valid of the sample or comparator
+interface follows the stop.
+
+Comparator filter
+-----------------
+
+The comparator filter has the same structure with order N (1 to 3), decimation ratio Rc (8 to 32) and
+16-bit registers (modulo 2^16): N integrators and N comb stages, fed with the same samples. Its
+counter, one per axis, starts at zero at a comparator restart and decimates every Rc samples, never
+forced by events, so each output is
+
+  value = y(m) - floor(Rc^N / 2), y = lfilter(h, 1, x),
+
+with h the boxcar of length Rc convolved to order N and x the channel's comparator samples since its
+last comparator clear. The value spans -16384 to 16384 at order 3 and OSR 32.
+
+A comparator restart clears the comparator part of every channel of the axis and its counter and drops
+the bit of that strobe. It happens at the start strobe and at the first strobe at which the CFG word's
+comparator order or OSR, after clamping, differs from the setting in use; the new setting is taken
+there. A clear strobe of a channel clears both of its filters.
+
+For a comparator decimation at strobe T, the comparator outputs are registered at the end of cycle
+T + 6 and seen in cycle T + 7:
+
+* ``value[n][c]``: the filter output, held until the next comparator decimation, or 0 for a channel that
+  was not active at strobe T;
+* ``over_high[n][c]``: value > HIGH of the channel; ``under_low[n][c]``: value < LOW;
+* ``current_pos[n][k]``: value > DEADBAND; ``current_neg[n][k]``: value < -DEADBAND, for the phase
+  channels k = 0 to 2;
+* ``valid[n]``: high for that cycle when, at strobe T, at least one channel was active and every
+  active channel was ready. Activity and readiness are those of strobe T; a channel that starts or stops
+  between T and T + 7 does not change ``valid``.
+
+A channel is ready at a comparator decimation when at least N x Rc samples have entered its comparator
+filter since its last comparator clear, counting the sample of this strobe. The flags and signs of a
+channel that is not ready are written low, so a restart or a change of the comparator setting never
+raises a spurious flag. Between decimations the flags hold. In the cycle after a channel stops being
+active, and in the cycle after a comparator restart, its flags and signs are low.
+
+``value[n][c]`` reads zero while the channel is inactive. It also reads zero from the channel's first
+active cycle after a stop, and from the cycle after a comparator restart (a restart at strobe T gives
+zero in cycle T + 1, together with the flags), until the next comparator output. The value is not held
+across a restart, because the old setting's full scale (Rc^N) differs from the new one. SDM_COMP
+follows ``value``.
+
+The flags are registered in the same clock edge as the value they are computed from, so a flag rises in
+the same cycle as the value that crosses its threshold.
+
+Stuck bit and missing clock
+---------------------------
+
+Each active channel counts equal captured bits in U. At a capture, U becomes zero when the bit differs
+from the previously captured bit or is the first capture since the channel became active, and otherwise
+counts up (saturating at 65535). U is zero while the channel is inactive. The channel's stuck flag, a
+register, is high in cycle t + 1 when in cycle t the channel is active, STUCK_LIMIT is not zero and U
+(after the update of cycle t) is at least STUCK_LIMIT. A stuck channel has therefore captured
+STUCK_LIMIT + 1 equal bits in a row. ``fault.stuck[n]`` is the OR over the axis's channels.
+
+``sd_clk_ret_i[n]`` passes through a two-flop synchronizer and one more register. When it is sampled
+low at the end of cycle t - 1 and high at the end of cycle t, a rising edge is seen in cycle t + 2. The
+axis counts ticks since the last seen edge in M. M becomes zero on a seen edge or while no channel of the
+axis is active, and otherwise counts up at each tick (saturating at 255). ``fault.clk_missing[n]``, a
+register, is high in cycle t + 1 when in cycle t a channel of the axis is active, CLK_LIMIT is not zero
+and M (after the update) is greater than CLK_LIMIT. A returned clock that follows ``sd_clk_o`` with less
+than one modulator period of delay keeps M at 1 or below, so a CLK_LIMIT of 1 is the tightest setting.
+
+Configuration words
+-------------------
+
+Each axis has these CFG words. Unlisted bits and words 8 to 15 are reserved. A value outside a field's
+range is clamped as given. Every word resets to 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - name
+     - bits
+     - field
+   * - 0
+     - SDM_FILTER
+     - [8:0]
+     - OSR, data filter decimation ratio, clamped to 16..256
+   * -
+     -
+     - [17:16]
+     - CMP_ORDER, comparator order 1 to 3; 0 selects 1
+   * -
+     -
+     - [29:24]
+     - CMP_OSR, comparator decimation ratio, clamped to 8..32
+   * - 1
+     - SDM_DELAY
+     - [5:0], [13:8], [21:16], [29:24]
+     - DELAY of channels 0, 1, 2, 3: capture delay S in cycles, clamped to D - 1
+   * - 2
+     - SDM_LIMIT
+     - [7:0]
+     - CLK_LIMIT, missing-clock limit in modulator periods; 0 disables the check
+   * -
+     -
+     - [15:8]
+     - LOCK_LIMIT, consecutive lock losses that make a lock fault; 0 disables the fault
+   * -
+     -
+     - [31:16]
+     - STUCK_LIMIT, equal bits after a change that make a stuck bit; 0 disables the check
+   * - 3
+     - SDM_BAND
+     - [14:0]
+     - DEADBAND of the current signs, in comparator value units
+   * - 4 + c
+     - SDM_THRESHOLD c
+     - [15:0]
+     - HIGH threshold of channel c, signed
+   * -
+     -
+     - [31:16]
+     - LOW threshold of channel c, signed
+
+The divider is global, in REG_SDM_DIV [5:0], and clamped to 16..40 (25 to 10 MHz).
+
+Status words
+------------
+
+Each axis has these STATUS words. Unlisted bits and words 3 and 12 to 15 read zero.
+
+From the cycle after the first clock edge of a core reset, SDM_SETTING reads OSR 16, comparator order 1,
+comparator OSR 8 and the divider, and every other bit reads zero. After the reset each bit stays zero
+until its own condition sets it: LOCKED until the first forced decimation at its boundary, SETTLED
+until the first valid with the channel settled, READY until the first comparator decimation at which
+the channel is ready (N x Rc samples after the start strobe, whether or not sample events arrive), and
+LOSS_RUN and LOSSES until the first lock loss. RUNNING, ACTIVE, STUCK and CLK_MISSING follow the
+enables and the fault detectors, and the host clears every axis enable in a core reset. Before the first
+sample event of an axis, LOCKED, SETTLED, LOCK_FAULT and LOSS_RUN therefore read zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - name
+     - bits
+     - field
+   * - 0
+     - SDM_STATE
+     - [3:0]
+     - SETTLED, ``sample.settled`` per channel
+   * -
+     -
+     - [7:4]
+     - ACTIVE, channel active per channel
+   * -
+     -
+     - [11:8]
+     - STUCK, stuck flag per channel
+   * -
+     -
+     - [15:12]
+     - READY, comparator ready per channel at its last decimation
+   * -
+     -
+     - [16]
+     - RUNNING, the axis runs
+   * -
+     -
+     - [17]
+     - LOCKED, the last forced decimation was at its boundary (0 after core reset, cleared while the
+       axis is stopped)
+   * -
+     -
+     - [18]
+     - LOCK_FAULT, as ``fault.lock_fault``
+   * -
+     -
+     - [19]
+     - CLK_MISSING, as ``fault.clk_missing``
+   * -
+     -
+     - [31:24]
+     - LOSS_RUN, consecutive lock losses, saturating at 255, cleared while the axis is stopped
+   * - 1
+     - SDM_SETTING
+     - [8:0]
+     - OSR in use
+   * -
+     -
+     - [13:12]
+     - comparator order in use
+   * -
+     -
+     - [21:16]
+     - comparator OSR in use
+   * -
+     -
+     - [29:24]
+     - divider D in use
+   * - 2
+     - SDM_LOSSES
+     - [15:0]
+     - LOSSES, lock losses since the start strobe, saturating at 65535
+   * - 4 + c
+     - SDM_DATA c
+     - [31:0]
+     - last ``sample.data`` of channel c, sign-extended
+   * - 8 + c
+     - SDM_COMP c
+     - [31:0]
+     - last comparator value of channel c, sign-extended
+
+Reset
+-----
+
+A core reset (``rst_ni`` low) returns every register of the bank to its reset state, takes the divider
+and delays as described above, holds every ``sd_clk_o`` low, and leaves every axis stopped with cleared
+filters. The power manager keeps the axis clocks running during reset, so the filter registers are reset
+too. The bank leaves reset with K = 0 in the first cycle. The host clears every axis enable in a core reset, so no axis
+runs until software enables it again.
+
+Changes while running
+---------------------
+
+Every setting may change at any time. The channel then ends settled and locked, provided the new
+settings satisfy the lock rule, and no comparator flag rises from the change itself. One change of the
+divider, OSR, carrier period or sample mode costs at most one lock loss, so a LOCK_LIMIT of 2 or more
+raises no lock fault for it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - change
+     - effect
+   * - divider
+     - taken at the end of the current modulator period, so every pin finishes its pulse. The bits
+       continue without a gap. The next event normally finds the counter off its boundary and restarts
+       it, and the channels settle 3R samples later.
+   * - capture delay
+     - taken with the divider at the end of the current modulator period
+   * - OSR
+     - taken at the next decimation of the axis (forced or not) at which the clamped field differs from
+       the R in use. The output of that decimation still uses the old R. The channels restart their
+       settling count there, and the next event restarts the counter unless it is at the new boundary.
+   * - comparator order or OSR
+     - comparator restart at the next strobe. The values read zero until the next comparator
+       decimation, and the flags stay low until the channels are ready again
+   * - thresholds, dead band
+     - used from the next comparator output
+   * - limits
+     - used from the next cycle
+   * - carrier period or sample mode
+     - seen as a change of the event interval; the next event normally restarts the counter
+   * - channel enable
+     - the channel starts at the first strobe at which it is active, with a clear strobe. Its data and
+       comparator value read zero from its first active cycle until its first output. It stops at
+       once, and its pin finishes the current pulse and stays low from the next low phase.
+   * - axis enable, park
+     - the axis stops at once; when it runs again, its start strobe clears every filter
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - sample event and strobe in the same cycle
+     - the decimation is forced at this strobe
+   * - two events before one strobe
+     - one forced decimation and one valid
+   * - event at or before the start strobe
+     - the decimation is forced at the next strobe, which aligns the counter
+   * - forced decimation and an OSR change
+     - the decimation uses the old R; the new R starts after it
+   * - forced decimation at the boundary and a comparator decimation
+     - both happen; the interfaces are independent
+   * - returned clock edge and tick in the same cycle
+     - the edge wins and M becomes zero
+
+Angle, speed and CORDIC
+=======================
+
+The angle unit (``sid_angle``) tracks one incremental ABZ encoder and three Hall inputs per axis. It
+keeps the position, the electrical angle and the electrical speed of every axis, records the angle
+at each sampled carrier point, and asks the shared CORDIC (``sid_cordic``) for the two sine and
+cosine pairs that each job needs. ``sid_angle`` runs on the ungated clock ``clk_i``, so encoder
+tracking continues while the block is parked. ``sid_cordic`` runs on the gated CORDIC clock. Both are
+reset by ``rst_ni``.
+
+Ports
+-----
+
+.. list-table:: ``sid_angle``
+   :header-rows: 1
+
+   * - port
+     - modport
+     - use
+   * - ``clk_i``
+     - \-
+     - clock, ungated
+   * - ``rst_ni``
+     - \-
+     - core reset, synchronous, active low
+   * - ``enc_a_i``, ``enc_b_i``, ``enc_z_i``
+     - \-
+     - encoder channels, bit n for axis n, asynchronous
+   * - ``hall_i``
+     - \-
+     - Hall inputs, bits 3n to 3n+2 for axis n (H1 to H3), asynchronous
+   * - ``cfg``
+     - ``sid_cfg_if.angle``
+     - CFG words 24 to 31 and the pwm event delay; drives STATUS words 16 to 23 and ``evt_index``
+   * - ``event``
+     - ``sid_event_if.angle``
+     - ``sample_event`` and ``job_event`` per axis
+   * - ``angle``
+     - ``sid_angle_if.angle``
+     - requests to the CORDIC; ``theta`` and ``omega`` per axis
+   * - ``fault``
+     - ``sid_fault_if.angle``
+     - ``encoder`` trip cause per axis, a level
+
+.. list-table:: ``sid_cordic``
+   :header-rows: 1
+
+   * - port
+     - modport
+     - use
+   * - ``clk_i``
+     - \-
+     - gated CORDIC clock
+   * - ``rst_ni``
+     - \-
+     - core reset, synchronous, active low
+   * - ``pm``
+     - ``sid_pm_if.cordic``
+     - ``en_cordic``; drives ``cordic_busy``
+   * - ``angle``
+     - ``sid_angle_if.cordic``
+     - requests in, sine and cosine results out
+
+Encoder decoding
+----------------
+
+Each of A, B and Z passes the two-flop synchronizer and a glitch filter. The filter output takes a
+new level once the synchronized input has held it for GLITCH + 1 consecutive cycles, so a pulse of
+GLITCH cycles or less is removed. GLITCH = 0 passes every level one cycle after the synchronizer.
+
+The filtered A and B are decoded in x4 mode. The position counts up (forward) on the sequence
+AB = 00, 10, 11, 01, 00, that is, when A leads B, and down on the reverse sequence. A change of A
+and B in the same cycle is an illegal transition. It is not counted and, when ILLEGAL_CHECK is set,
+it raises the illegal flag. The position register takes a count at the (GLITCH + 4)th rising clock
+edge, counting the edge that first samples the new pin level as the first. The counter can take one
+count per cycle, so with GLITCH = G the highest speed is one count per G + 1 cycles.
+
+The position runs from 0 to CPR - 1. A count up from CPR - 1 gives 0 and a count down from 0 gives
+CPR - 1. A change of CPR or POLE_PAIRS, and a core reset, set the position to 0.
+
+Index
+~~~~~
+
+The index event is the rising edge of filtered Z. It pulses ``cfg.evt_index[n]`` and captures the
+position, including a count made in the same cycle, into INDEX_POS. The first index after reset or
+after a change of CPR or POLE_PAIRS sets the reference. At every later index the deviation is the
+captured position minus the reference, taken modulo CPR into the range -CPR/2 to CPR/2. When
+INDEX_CHECK is set and the magnitude of the deviation exceeds INDEX_TOL, the count flag is raised.
+A check within the tolerance clears both the count flag and the illegal flag. When INDEX_RESET is set
+the reference is 0 and each index sets the position to 0 after the check, which also sets the
+mechanical angle to zero. A Z pulse that is wider than one state is captured one count later in
+reverse than forward, so INDEX_TOL must be at least 1 for such an encoder.
+
+Angle
+-----
+
+Angles are unsigned 32-bit fractions of a turn. The electrical angle per count is::
+
+   EINC = floor(POLE_PAIRS x 2^56 / CPR)
+
+in units of 2^-56 turn. It is computed by the shared divider after reset and after every change of
+CPR or POLE_PAIRS. The configuration is valid when POLE_PAIRS >= 1 and 4 x POLE_PAIRS <= CPR, so
+that one count is at most a quarter of an electrical turn. An invalid configuration sets CFG_ERROR,
+makes EINC zero and leaves the angle at OFFSET. Until the increment is known (READY is 0) counts are
+ignored, and the position and the angle stay at zero.
+
+The unit accumulates the electrical angle of the counter position, E, modulo 2^56 with every count
+(E + EINC up, E - EINC down). E is set to zero when the position wraps to 0 and to 2^56 - EINC when
+it wraps to CPR - 1, so the rounding of EINC never builds up over more than one revolution.
+
+Between counts the angle is extrapolated from the angle of the last edge at the measured speed. On a
+forward edge that angle is E of the new position, and on a reverse edge it is E + EINC (the edge
+between the old and the new position). With E40 = floor(E / 2^16) and EINC40 = floor(EINC / 2^16),
+both in units of 2^-40 turn, the extrapolation D is set to 0 by every count and otherwise becomes
+min(D + \|omega\|, EINC40) in every cycle, so the angle never runs more than one count past the last
+edge. The live electrical angle is::
+
+   theta = floor(A / 2^8) + OFFSET   (mod 2^32)
+
+with A = E40 + D after a forward count and A = E40 + EINC40 - D after a reverse count (mod 2^40).
+``angle.theta[n]`` and STATUS word THETA follow the position three cycles later, so a change on the
+pins reaches theta at the (GLITCH + 7)th rising edge, counting the edge that first samples it as the
+first. L = GLITCH + 7 is this latency in cycles.
+
+Speed
+-----
+
+Speed is measured by period over a window of W = 2^SPEED_WINDOW counts in one direction. The window
+starts at a count and ends at the W-th count after it. With T the cycles between those two counts,
+the electrical speed is::
+
+   |omega| = min(floor(floor(EINC x W / T) / 2^16), 2^31 - 1)
+
+in units of 2^-40 turn per cycle, and the next window starts at the count that ended the previous
+one. ``angle.omega[n]`` is signed: positive forward, negative reverse. A count in the other direction
+sets omega to zero and starts a new window, so the first speed after a reversal follows W counts
+later. A window longer than 2^24 - 1 cycles gives no result.
+
+The estimate is capped at one count per time since the last edge. Once the extrapolation has reached
+its limit, the unit divides EINC by the cycles since the last edge (W = 1 in the formula above) and
+lowers the magnitude of omega to that value when it is smaller. This repeats while the extrapolation stays at its
+limit, so the speed falls as 1/t after the rotor stops. When SPEED_TIMEOUT cycles have passed
+without a count, omega becomes zero, STOPPED is set, and the next count starts a new window.
+
+Shared divider
+~~~~~~~~~~~~~~
+
+One restoring divider serves the four axes and makes one quotient bit per cycle. An increment
+(56 quotient bits) occupies it for 57 cycles and a speed or cap division (48 bits) for 49. Increment
+requests are served first, lowest axis first, and speed and cap requests in round-robin order over
+the axes. An axis has at most one speed or cap request waiting, and a newer window replaces a
+waiting one. A result whose axis was reset, reversed or timed out while it was computed is dropped.
+The speed is therefore updated at most about 250 cycles after the count that ends a window when all
+four axes compete, and 50 cycles after it when the divider is free.
+
+Event angles and CORDIC requests
+--------------------------------
+
+At ``event.sample_event[n]`` the unit takes theta and omega of axis n and records the vertex angle,
+the angle at the carrier point that the sample represents::
+
+   VERTEX = theta + floor((omega x (L - DELAY) + 128) / 2^8)   (mod 2^32)
+
+where DELAY is bits 15:0 of the pwm CFG word CFG_PWM_FIRST + 1 (the event delay) and L = GLITCH + 7
+puts back the latency from the pins to theta. At ``event.job_event[n]`` it takes theta and omega
+again and forms the output angle::
+
+   OUT = theta + floor((omega x (ADVANCE + L) + 128) / 2^8)   (mod 2^32)
+
+and then requests PAIR_PARK at the latest VERTEX and PAIR_OUT at OUT. The one-count limit on the
+extrapolation applies to theta and so to VERTEX; OUT is a prediction for the time the new voltage is
+applied and leads theta by the capped speed times ADVANCE + L. Theta and omega are the values
+present in the cycle of the event. When both events fall in the same cycle (synchronous mode) the
+PAIR_PARK request uses the vertex of that sample event.
+
+Both angles are formed on one shared multiplier that takes one angle per cycle, vertices first and
+lowest axis first, three cycles from issue to result. Requests go to the CORDIC one per cycle on
+``req_valid`` and ``req_ready``, lowest axis first and PAIR_PARK before PAIR_OUT within an axis. A
+request stays valid with the same contents until it is accepted. With no other axis active and
+``req_ready`` high, PAIR_PARK is accepted at the sixth rising edge after the edge that samples
+``job_event`` and PAIR_OUT at the seventh. A job event that arrives while the previous request of
+the same pair has not been presented replaces it, so an axis never has more than one request of
+each pair waiting.
+
+Hall inputs
+-----------
+
+The three Hall inputs of an axis pass the synchronizer and the glitch filter with the encoder's
+GLITCH. The code H3 H2 H1 is decoded into a 60 degree sector as follows, forward rotation running
+from sector 0 to sector 5. Codes 000 and 111 are invalid. While the filtered code is invalid and
+HALL_CHECK is set, the Hall flag is raised.
+
+.. list-table::
+   :header-rows: 1
+
+   * - code H3 H2 H1
+     - 001
+     - 011
+     - 010
+     - 110
+     - 100
+     - 101
+     - 000, 111
+   * - sector
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 7 (invalid)
+
+When the angle source of the axis (``cfg.angle_src[n]``) selects the Hall sensors, the sectors take
+the place of the encoder counts. The position is the sector number and E is the sector times
+EINC_HALL = floor(2^56 / 6), so theta is OFFSET at the start of sector 0. A step to the next sector
+counts up, a step to the previous sector counts down, and a jump over a sector is an illegal
+transition. Speed, extrapolation, cap and timeout work as for the encoder with EINC_HALL in place of
+EINC. The index and the count check are not used, and READY is 1. A change of the angle source
+restarts tracking in the same way as a change of CPR, without a new division.
+
+Encoder fault
+-------------
+
+``fault.encoder[n]`` is high while the illegal flag, the count flag or the Hall flag of axis n is
+set. The illegal and count flags are cleared by an index whose check passes, or by clearing their
+enable bit. The Hall flag follows the filtered code. The flags are registered, so the fault rises
+one cycle after the event that sets a flag.
+
+Configuration words
+-------------------
+
+Every field resets to 0 with the host's register file. Reserved bits are ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+     - function
+   * - 24 ENC_CPR
+     - 23:0
+     - CPR
+     - counts per mechanical revolution, in x4 counts
+   * - 25 ENC_POLES
+     - 7:0
+     - POLE_PAIRS
+     - pole pairs of the motor, 1 to 255
+   * - 26 ENC_OFFSET
+     - 31:0
+     - OFFSET
+     - electrical angle at position 0, fraction of a turn
+   * - 27 ENC_FILTER
+     - 7:0
+     - GLITCH
+     - glitch filter length in cycles, for A, B, Z and the Hall inputs
+   * - 28 ENC_INDEX
+     - 23:0
+     - INDEX_TOL
+     - largest deviation at an index that passes the check, in counts
+   * -
+     - 24
+     - INDEX_CHECK
+     - count check at each index enabled
+   * -
+     - 25
+     - INDEX_RESET
+     - position set to 0 at each index
+   * -
+     - 26
+     - ILLEGAL_CHECK
+     - illegal transitions raise the illegal flag
+   * -
+     - 27
+     - HALL_CHECK
+     - invalid Hall codes raise the Hall flag
+   * - 29 ENC_SPEED
+     - 2:0
+     - SPEED_WINDOW
+     - log2 of the window in counts, 0 to 5 (6 and 7 act as 5)
+   * -
+     - 31:8
+     - SPEED_TIMEOUT
+     - cycles without a count after which the speed is zero; 0 keeps the speed at zero
+   * - 30 ENC_ADVANCE
+     - 15:0
+     - ADVANCE
+     - inverse-Park advance in cycles, unsigned
+   * - 31
+     - \-
+     - \-
+     - reserved
+
+The event delay DELAY is read from the pwm word CFG_PWM_FIRST + 1, bits 15:0.
+
+Status words
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+     - content
+   * - 16 ENC_POSITION
+     - 23:0
+     - POSITION
+     - position counter
+   * - 17 ENC_INDEX_POS
+     - 23:0
+     - INDEX_POS
+     - position captured at the last index
+   * - 18 ENC_THETA
+     - 31:0
+     - THETA
+     - live electrical angle, as ``angle.theta[n]``
+   * - 19 ENC_OMEGA
+     - 31:0
+     - OMEGA
+     - electrical speed, as ``angle.omega[n]``
+   * - 20 ENC_FLAGS
+     - 0
+     - READY
+     - increment known or Hall source selected, angle tracking
+   * -
+     - 1
+     - CFG_ERROR
+     - POLE_PAIRS is 0 or 4 x POLE_PAIRS > CPR
+   * -
+     - 2
+     - REVERSE
+     - last count was down
+   * -
+     - 3
+     - STOPPED
+     - speed timeout reached
+   * -
+     - 4
+     - INDEX_SEEN
+     - the count check has a reference
+   * -
+     - 5
+     - ILLEGAL
+     - illegal flag
+   * -
+     - 6
+     - COUNT_ERROR
+     - count flag
+   * -
+     - 7
+     - HALL_ERROR
+     - Hall flag
+   * -
+     - 10:8
+     - HALL_CODE
+     - filtered Hall code H3 H2 H1
+   * -
+     - 14:12
+     - HALL_SECTOR
+     - sector, 7 when the code is invalid
+   * -
+     - 18:16
+     - ABZ
+     - filtered Z, B, A (bit 18 Z)
+   * - 21 ENC_ERRORS
+     - 15:0
+     - ILLEGAL_COUNT
+     - illegal transitions seen, saturating, cleared by reset
+   * -
+     - 31:16
+     - INDEX_ERRORS
+     - failed count checks, saturating, cleared by reset
+   * - 22 ENC_INDEX_DEV
+     - 31:0
+     - INDEX_DEV
+     - deviation of the last checked index, signed counts
+   * - 23 ENC_EINC
+     - 31:0
+     - EINC_HIGH
+     - EINC / 2^24, the electrical angle per count in units of 2^-32 turn
+
+CORDIC
+------
+
+The CORDIC turns an angle into its sine and cosine. It folds the angle into the quadrant around
+zero (-1/8 to 1/8 turn), runs sixteen rotation-mode iterations with arctangents in units of 2^-32
+turn on 34-bit vectors, and corrects the result to first order with the residual angle r (in
+radians): sin = s + r c, cos = c - r s. It then rotates the pair back into its quadrant and rounds it
+to Q2.30 (1.0 = 2^30). Both values have an error of at most 2^-24.
+
+The iterations are done one per cycle on one stage, and a new angle enters every 16 cycles. The
+correction runs on a separate stage. It multiplies the residual by 2 pi with shifts and adds, which
+gives r in radians, and forms r c and r s on one multiplier with two pipeline stages (the product
+as a carry-save pair, then its sum). Requests wait in a queue of eight, served in arrival order, and
+results leave in that order as a one-cycle ``res_valid`` with axis, pair, sine and cosine. A request
+accepted into an empty, idle CORDIC has ``res_valid`` high in the 24th cycle after the cycle of
+acceptance, and eight requests accepted back to back are all out within 24 + 7 x 16 = 136 cycles of
+the first acceptance.
+
+``req_ready`` is low while the queue holds eight requests, while ``pm.en_cordic`` is low and in the
+cycle after reset. ``pm.cordic_busy`` is high while a request is queued or in progress and in the
+cycle of each ``res_valid``, so a result is out before the power manager can stop the clock.
+
+Reset
+-----
+
+A core reset clears every count, flag, counter, speed, pending division and pending request of
+``sid_angle``, and the queue and pipeline of ``sid_cordic``. Requests in flight are lost, and the
+scheduler must not wait for their results. After reset the unit computes the increment of every
+axis before it tracks counts (READY rises at most about 250 cycles after reset). The CORDIC accepts
+requests from the second cycle after reset.
+
+Loop scheduler
+==============
+
+The loop scheduler (``sid_sched``) turns carrier events, filter samples and sine and cosine pairs into
+jobs for the shared datapath. It holds one job slot per axis, issues the ready slot with the earliest
+deadline, runs the preparation of committed parameter sets in the gaps, and decides when a committed
+set is applied. It runs on the ungated clock ``clk_i`` and is reset by ``rst_ni``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - modport
+     - use
+   * - ``clk_i``
+     - \-
+     - clock, ungated
+   * - ``rst_ni``
+     - \-
+     - core reset, synchronous, active low
+   * - ``cfg``
+     - ``sid_cfg_if.sched``
+     - axis enables, references, active parameter sets, CFG words 40 to 47, commits; drives apply,
+       STATUS words 32 to 39, ``evt_overrun`` and ``evt_skipped``
+   * - ``pm``
+     - ``sid_pm_if.sched``
+     - datapath enable, park stop and parked state; drives ``dp_request``
+   * - ``events``
+     - ``sid_event_if.sched``
+     - ``job_event``, ``deadline`` and ``compares_ready`` per axis
+   * - ``sample``
+     - ``sid_sample_if.sched``
+     - filter samples with settled and fault flags
+   * - ``angle``
+     - ``sid_angle_if.sched``
+     - sine and cosine results from the CORDIC, electrical speed
+   * - ``job``
+     - ``sid_job_if.sched``
+     - issued job; ``busy`` and ``done`` from the datapath
+   * - ``vref``
+     - ``sid_vref_if.sched``
+     - not used
+   * - ``trip``
+     - ``sid_trip_if.unit``
+     - tripped, override and released per axis
+   * - ``fault``
+     - ``sid_fault_if.sched``
+     - ``overrun`` and ``missed`` trip causes, one-cycle pulses
+
+Job slots
+---------
+
+A slot is triggered by ``events.job_event[n]``. In the same cycle the scheduler stores the absolute
+deadline, the free-running 18-bit time counter plus ``events.deadline[n]``. The slot then collects its
+inputs:
+
+* Samples. In synchronous mode (``PRM_MODE.async_enable`` of the active set is 0) the slot takes the
+  first ``sample.valid[n]`` after the trigger. In asynchronous mode the slot has samples from the trigger
+  on and uses the latest samples delivered by the bank, including any that arrive before the job is
+  issued.
+* Sine and cosine pairs. A result with ``angle.res_axis`` equal to n is written into slot n as the park
+  pair or the output pair, according to ``angle.res_pair``.
+
+A sample or pair that arrives in the trigger cycle belongs to the previous event and does not count for
+the new one. Sample and pair registers take every delivery, but only a triggered slot counts it.
+
+The slot is complete from the cycle after its last input arrived, and is checked in that cycle. It is
+skipped when any checked channel of its samples was not settled or was faulted when the samples were
+delivered. Channel c is checked when it is enabled (``AX_CTRL.CH_EN`` bit c) and bit c of
+``SCHED_CTRL.CH_IGNORE`` is clear. A skipped slot is
+emptied, the event is counted, and ``cfg.evt_skipped[n]`` pulses in the following cycle. A complete
+slot that passes the check is ready.
+
+Job events of a disabled axis are ignored. A slot is emptied without a count while its axis is disabled
+and while ``pm.parked`` is high.
+
+Ordering and issue
+------------------
+
+Of the ready slots the one with the earliest absolute deadline is issued, and equal deadlines go to the
+lower axis number. Slots are ordered by their slack, the slot's deadline minus the time counter taken
+as a signed 18-bit value, so the order holds across a wrap of the time counter for every legal
+deadline (1 to 131070 cycles, two periods of the longest carrier) and for a slot up to 131072 cycles
+past its deadline. A slot that stays triggered longer is ordered as if its deadline lay ahead, but the
+order stays total, so a slot is still picked. A running job is never preempted.
+
+A slot is picked in cycle c when ``pm.en_dp`` is high, ``job.busy`` is low, ``pm.park_stop`` is low,
+no job was issued in cycle c-1 and ``cfg.apply`` is low in cycles c and c-1. ``job.issue`` pulses in
+cycle c+1 with every field valid in that cycle. A slot whose last input arrives in cycle a is ready in
+cycle a+1 and is issued in cycle a+2 at the earliest, or in cycle a+3 when the datapath clock has first
+to be enabled. The scheduler is work-conserving: a ready slot is picked in every cycle that meets these
+conditions, unless an apply is given instead (see Preparation and apply).
+
+``pm.dp_request`` is high while a slot is ready, a preparation chunk is wanted or an apply reservation
+is held, unless ``pm.park_stop`` is high, and in every cycle with ``job.issue``, so the datapath clock
+stays on until ``job.busy`` takes over.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value at issue of a control job
+   * - ``kind``
+     - ``JOB_CONTROL``
+   * - ``axis``
+     - slot number
+   * - ``law``
+     - ``PRM_MODE.law`` of the active set in the pick cycle
+   * - ``init``
+     - see Integrator flags
+   * - ``hold``
+     - ``trip.override[n]`` in the pick cycle
+   * - ``sample``
+     - the four samples of the slot
+   * - ``sin_park``, ``cos_park``, ``sin_out``, ``cos_out``
+     - the pairs of the slot
+   * - ``omega``
+     - ``angle.omega[n]`` in the pick cycle
+   * - ``id_ref``, ``iq_ref``
+     - ``cfg.ref_dq[n]`` bits [15:0] and [31:16] in the pick cycle
+
+Overruns
+--------
+
+An overrun is counted, and ``fault.overrun[n]`` and ``cfg.evt_overrun[n]`` pulse one cycle later, in two
+cases:
+
+* Refill. ``job_event[n]`` arrives while slot n is triggered and not being picked. The old inputs are
+  dropped and the slot starts again for the new event.
+* Late. The time counter reaches the deadline of a triggered slot, or of an issued control job, and
+  ``job.done`` of that job has not come in an earlier cycle. This is counted once per job. A late slot
+  is still issued when it is ready, and an issued job always completes.
+
+When both happen to one axis in one cycle, one pulse is given and both counters advance.
+
+Missed deadlines
+----------------
+
+Every skipped or refilled event of an axis adds one to its run of events without an issued job, and the
+issue of a control job of the axis clears the run. When the run reaches ``SCHED_CTRL.MISSED_LIMIT``,
+``fault.missed[n]`` pulses once. A limit of 0 disables the cause. The run is cleared while the axis is
+disabled or the block is parked.
+
+Preparation and apply
+---------------------
+
+While ``cfg.commit_pending[n]`` is high the axis has a parameter set to prepare: the scheduler issues
+``SCHED_CTRL.PREP_CHUNKS`` jobs of kind ``JOB_PREPARE`` for the axis, one at a time. A chunk is picked
+only in a cycle with no ready slot, so preparation never delays a job by more than the one chunk that is
+already running. When several axes prepare at once the lowest axis number goes first. A preparation job
+carries its axis in ``job.axis``, with ``init`` and ``hold`` low.
+
+Once the chunks have all been issued, the set is applied by a one-cycle pulse on ``cfg.apply[n]``, in
+a cycle after one in which ``job.busy`` and ``job.issue`` were low, so no chunk or job is running when
+the active set changes:
+
+* With a job. When slot n is picked and none of the reasons below holds, the scheduler pulses apply
+  instead of issuing. The host copies the shadow set in the following cycle, so the active set is new
+  two cycles after the apply pulse. With apply in cycle t, no job is picked in cycles t and t+1, and in
+  cycle t+2 only slot n may be picked, so the job of axis n is issued in cycle t+3 and is the first job
+  computed with the new set, its ``law`` included. The reservation holds until that issue. If slot n is
+  no longer ready in cycle t+2 (a refill), the reservation ends without a pick in that cycle, and the
+  next job of axis n uses the new set.
+* Without a job. When the axis is disabled, ``trip.tripped[n]`` is high, the block is parked, or the
+  current run of events without an issued job is not zero, apply pulses in the cycle after the
+  condition is seen. No slot is picked in the cycle of apply and the cycle after.
+
+``cfg.commit_pending[n]`` is ignored in the cycle of apply and the cycle after, while the host clears it.
+
+Integrator flags
+----------------
+
+``job.hold`` is ``trip.override[n]``. ``job.init`` is set on a control job without hold when the axis has
+an init request, or when the job's law is ``LAW_PI`` and the law of the active set in the previous cycle
+was not (a law change to PI by apply). An init request is raised by ``trip.released[n]``, by a rising
+``cfg.axis_enable[n]``, by the fall of ``pm.parked`` and in every cycle of ``trip.override[n]``. It is
+cleared by the issue of a control job of the axis without hold. Jobs with hold therefore carry no init,
+and the first job after the override ends carries it.
+
+Latency measurement
+-------------------
+
+Each axis measures the cycles from ``sample.valid[n]`` to the next ``events.compares_ready[n]``: a
+``compares_ready`` in cycle r after a valid in cycle v gives r - v. A new valid before
+``compares_ready`` restarts the measurement, and a ``compares_ready`` without one is ignored. The last
+and the largest values are kept, saturating at 0xFFFF. This is the figure compared with the block's
+latency target, which is stated for synchronous sampling. In asynchronous mode a timer job uses the
+latest vertex samples, so the figure also holds the wait from the vertex to the next timer tick.
+
+Configuration
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - name
+     - bits
+     - field
+     - reset
+   * - 40
+     - SCHED_CTRL
+     - [7:0]
+     - MISSED_LIMIT, events in a run without an issued job that raise the missed cause; 0 disables
+     - 0
+   * -
+     -
+     - [11:8]
+     - PREP_CHUNKS, preparation chunks per commit (0 to 15)
+     - 0
+   * -
+     -
+     - [15:12]
+     - CH_IGNORE, channels whose settled and fault flags do not stop a job
+     - 0
+   * -
+     -
+     - [16]
+     - STATS_CLEAR, holds the counters and latency values of the axis at zero while set (the run of
+       events without an issued job is state and is not cleared)
+     - 0
+   * - 41 to 47
+     - \-
+     - \-
+     - reserved
+     - 0
+
+Status
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - name
+     - bits
+     - field
+   * - 32
+     - SCHED_JOBS
+     - [31:0]
+     - control jobs issued, wrapping
+   * - 33
+     - SCHED_OVERRUN
+     - [15:0], [31:16]
+     - refill overruns, late overruns, each saturating
+   * - 34
+     - SCHED_SKIPPED
+     - [15:0], [31:16]
+     - skipped events (saturating), current run of events without an issued job (saturating)
+   * - 35
+     - SCHED_LATENCY
+     - [15:0], [31:16]
+     - last and largest latency in cycles
+   * - 36
+     - SCHED_APPLY
+     - [15:0], [31:16]
+     - applies with a job, applies without a job, each saturating
+   * - 37
+     - SCHED_STATE
+     - [0]
+     - slot triggered
+   * -
+     -
+     - [1]
+     - slot holds samples
+   * -
+     -
+     - [2]
+     - park pair present
+   * -
+     -
+     - [3]
+     - output pair present
+   * -
+     -
+     - [4]
+     - a control job of the axis is running
+   * -
+     -
+     - [5]
+     - init request
+   * -
+     -
+     - [11:8]
+     - preparation chunks issued for the pending commit
+   * - 38, 39
+     - \-
+     - \-
+     - read zero
+
+Every status word and counter is 0 after a core reset.
+
+Resets
+------
+
+``rst_ni`` empties every slot, stops the tracking of a running job, clears the counters, the init
+requests and the preparation counts, and returns every output to its idle value (no issue, no apply, no
+pulse, ``dp_request`` low). The time counter restarts at 0. A core reset in the middle of a job leaves
+nothing to complete: the datapath is reset by the same signal. The scheduler has no register in the
+host reset domain. A host reset alone clears the axis enables and the pending commits at the host, so
+every slot is emptied and no apply is given, while counters keep their values.
+
+Assertions
+----------
+
+The bound checker ``sid_sched_checker`` states these properties:
+
+* ``job.issue`` follows a cycle with ``pm.en_dp`` high, ``job.busy`` low and ``pm.park_stop`` low, and
+  never comes in two consecutive cycles.
+* Every slot that becomes ready is issued exactly once, or counted as a refill overrun, or emptied by a
+  disable or park, and a control job is issued only for a ready slot.
+* A skipped slot is never issued.
+* ``cfg.apply[n]`` is followed by no issue for two cycles.
+* A control job with hold has init low.
+
+Control datapath
+================
+
+The control datapath (``sid_dp``) runs the current-control arithmetic of all four axes, one job at a
+time. A microcode sequencer steps the program selected by the job through a pipeline of two 18x18 signed
+multipliers and a two-stage adder-limiter. Operands come from a scratch file that a job owns while it
+runs, from the per-axis state file, from the job's inputs, from the active parameter set of the axis and
+from a constant table. The programs are fixed in a ROM and statically scheduled, so the datapath has no
+interlocks and every job of a program takes the same number of cycles. The unit runs on the gated
+datapath clock and is reset by ``rst_ni``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - modport
+     - use
+   * - ``clk_i``
+     - \-
+     - gated datapath clock
+   * - ``rst_ni``
+     - \-
+     - core reset, synchronous, active low
+   * - ``cfg``
+     - ``sid_cfg_if.dp``
+     - active parameter sets (PRM words 3 to 31), CFG words 48 to 55; drives STATUS words 48 to 55
+   * - ``pm``
+     - ``sid_pm_if.dp``
+     - operand isolation ``isolate_dp``; drives ``dp_busy``
+   * - ``job``
+     - ``sid_job_if.dp``
+     - issued job; drives ``busy`` and ``done``
+   * - ``vref``
+     - ``sid_vref_if.dp``
+     - voltage reference per axis: ``valid``, ``law``, ``v_alpha``, ``v_beta``, ``i_alpha_ref``,
+       ``i_beta_ref``
+   * - ``sw``
+     - ``sid_switch_if.dp``
+     - measured on-times, not used by the PI program
+   * - ``rec``
+     - ``sid_record_if.dp``
+     - one 128-bit record per control job
+
+Pipeline
+--------
+
+The sequencer fetches each ROM word into an instruction register one cycle ahead of its issue. An
+instruction takes one cycle to issue and five more to produce its result:
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - operand
+     - selects operands A (32 bits), B (an 18-bit mantissa with an exponent, or a 32-bit value to
+       normalize), C and the limit D (32 bits each), counts the redundant sign bits of a value to
+       normalize
+   * - normalize
+     - normalizes B, looks up Newton-Raphson seeds, forms the addend from C with its sign and the
+       rounding constant
+   * - multiply 1
+     - partial products of A[31:14] x B and A[13:0] x B on the two multipliers, each in six 3-bit
+       parts of B, and the addend less D for the comparison
+   * - multiply 2
+     - final product of each multiplier, the six parts reduced in carry-save form before one
+       parallel-prefix add
+   * - shift
+     - shifts each product into the adder window by the instruction's shift plus the exponent of B,
+       adds the lower 15 bits of the two products and the addend, and in parallel of the same terms
+       less D
+   * - limit
+     - adds the upper bits of both sums, drops the guard bits (round half up), detects overflow of
+       32 bits, and decides the minimum or maximum against D from the comparison made in parallel
+       with the sum
+   * - write
+     - selects the sum, its saturated value or D, and writes the result into the scratch or state
+       file
+
+The wide adds (the upper sums, the addend less D and the final products, and the samples less their
+offsets) are written as parallel-prefix adders, and the saturation and limit selection are made at the
+write, so that every stage keeps its margin when synthesis trades speed for area.
+
+The result of an instruction issued in cycle t is written at the end of cycle t+6, and an instruction
+issued in cycle t+6 or later reads it, because an operand read in the cycle of a write takes the
+value being written. One instruction issues per cycle. A dependent step therefore takes six cycles,
+and the program fills the gaps with independent work.
+
+Every product is a wide multiply: operand A is a full 32-bit value and B an 18-bit mantissa, so no
+current, voltage or integrator is rounded to 18 bits inside a product. B is one of a PRM coefficient,
+a constant, a sine or cosine split into an upper 18-bit and a lower 14-bit part (two instructions
+together are exact), a Newton-Raphson seed, or a 32-bit value normalized to an 18-bit mantissa with an
+exponent (relative error at most 2^-18). Internal values are signed 32-bit with 26 fraction bits, so
+they lie in [-32, 32) per unit with a resolution of 2^-26. Every result saturates to that range.
+
+While ``pm.isolate_dp`` is high, while no program runs and on a slot that issues no instruction, the
+multiplier operands are zero. Isolation must therefore stay low while ``busy`` is high, because a job
+run under isolation computes zero products.
+
+Job timing
+----------
+
+The datapath latches every job field in the issue cycle. Counting the issue cycle as cycle 0:
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - PI program
+     - preparation
+   * - ``job.busy`` high
+     - cycles 1 to 92
+     - cycles 1 to 4
+   * - first read of the active parameter set
+     - cycle 2
+     - \-
+   * - ``vref.valid[axis]`` (not when ``job.hold`` is set)
+     - cycle 84
+     - \-
+   * - ``job.done``, ``rec.valid`` and STATUS update
+     - cycle 92
+     - cycle 4 (no record, no STATUS update)
+
+``done`` pulses in the last cycle in which ``busy`` is high, so the next job can issue in the cycle
+after ``done``. An issue while ``busy`` is high is ignored. ``pm.dp_busy`` equals ``job.busy``. The active parameter set is read only from cycle 2
+on, so a set applied together with the job is the one used. The integrator and last-voltage state of
+the axis is written at the latest at the end of the ``done`` cycle, before the next job can read it.
+
+A control job (``job.kind`` is ``JOB_CONTROL``) runs the program of ``job.law``. A preparation job
+(``JOB_PREPARE``) runs the preparation program, which for the PI law does no arithmetic and completes
+with ``done`` after four cycles. The deadbeat and hysteresis-reference programs have reserved places
+in the ROM (256 words: PI from word 0, deadbeat from 96, hysteresis reference from 192, preparation
+from 224) and are not yet built. A control job with ``job.law`` other than ``LAW_PI`` currently
+completes like a preparation job: it writes no voltage reference, record or STATUS word.
+
+Number formats and parameters
+-----------------------------
+
+A coefficient word (``sid_coef_t``) has the value mant x 2^(exp-17), with mant the signed 18-bit field
+[17:0] and exp the signed 6-bit field [29:24]. A Q1.15 field has the value of its signed 16 bits divided
+by 2^15.
+
+.. list-table:: PRM words of the datapath (active set of each axis)
+   :header-rows: 1
+
+   * - word
+     - name
+     - field
+     - meaning
+   * - 3
+     - ``PRM_VLIMIT``
+     - [15:0] Q1.15
+     - radius L of the voltage circle, fraction of the DC-link voltage, 0 < L < 1
+   * - 4 to 7
+     - ``PRM_GAIN0`` + c
+     - coefficient
+     - gain g_c of channel c, per unit per raw count
+   * - 8 to 11
+     - ``PRM_OFFSET0`` + c
+     - [24:0] signed integer
+     - offset o_c of channel c, raw counts
+   * - 12
+     - ``PRM_KP_D``
+     - coefficient
+     - proportional gain Kp_d, per unit voltage per per-unit current
+   * - 13
+     - ``PRM_KI_D``
+     - coefficient
+     - integral gain Ki_d per sample
+   * - 14
+     - ``PRM_KP_Q``
+     - coefficient
+     - Kp_q
+   * - 15
+     - ``PRM_KI_Q``
+     - coefficient
+     - Ki_q per sample
+   * - 16
+     - ``PRM_KB``
+     - coefficient
+     - back-calculation gain Kb per sample, both axes
+   * - 17
+     - ``PRM_R``
+     - coefficient
+     - stator resistance, per unit (deadbeat)
+   * - 18
+     - ``PRM_LD``
+     - coefficient
+     - d inductance Ld, per unit (feedforward and deadbeat)
+   * - 19
+     - ``PRM_LQ``
+     - coefficient
+     - q inductance Lq, per unit
+   * - 20
+     - ``PRM_PSI``
+     - coefficient
+     - flux linkage psi, per unit
+   * - 21
+     - ``PRM_TS``
+     - coefficient
+     - sample interval, per unit (deadbeat)
+   * - 22
+     - ``PRM_WSCALE``
+     - coefficient
+     - W, per-unit electrical speed per turn per cycle
+   * - 23
+     - ``PRM_VDC_MIN``
+     - [15:0] Q1.15
+     - lower guard Vmin of the DC-link voltage, per unit, 1/8 <= Vmin < 1
+   * - 24 to 31
+     - \-
+     - \-
+     - reserved for coefficients derived by the preparation program
+
+Bits outside the listed fields are ignored. ``PRM_MODE.ff_enable`` switches the cross-coupling
+feedforward on. The gains must make the DC-link reading (channel 3) positive in normal operation.
+
+CFG words 48 to 55 have no fields and no effect.
+
+PI law
+------
+
+The PI program computes the following values of axis n, in this order, from the job's samples s_c
+(``job.sample[c]``, integers), sines and cosines (``job.sin_park`` and the others divided by 2^30), speed
+(``job.omega`` divided by 2^40, turns per cycle) and references (``job.id_ref``, ``job.iq_ref`` as
+Q1.15). The state of the axis consists of the integrators I_d, I_q and the last applied voltage U_d,
+U_q, in per unit. A job with ``job.init`` or ``job.hold`` set is a preload job.
+
+1. Channels: x_c = g_c (s_c - o_c) for c = 0 to 3. The phase currents are i_a = x_0, i_b = x_1,
+   i_c = x_2, and the DC-link voltage is Vdc = x_3.
+2. DC-link guard: V = max(Vdc, Vmin).
+3. Clarke: i_alpha = c1 i_a - c2 (i_b + i_c), i_beta = c3 (i_b - i_c), with the ROM constants
+   c1 = 87381 x 2^-17, c2 = 87381 x 2^-18 and c3 = 75675 x 2^-17 (2/3, 1/3 and 1/sqrt(3) to 17
+   significant bits). A model uses these exact values.
+4. Park with the ``PAIR_PARK`` pair: i_d = i_alpha cos_p + i_beta sin_p,
+   i_q = i_beta cos_p - i_alpha sin_p.
+5. Speed: w = W x omega when ``ff_enable`` is set, else w = 0.
+6. Errors: e_d = id_ref - i_d, e_q = iq_ref - i_q.
+7. Proportional and feedforward part: u_d = Kp_d e_d - w Lq i_q, u_q = Kp_q e_q + w (Ld i_d + psi).
+8. Preload: in a preload job, I_d = U_d - u_d and I_q = U_q - u_q before the next step.
+9. Unlimited voltage: v_d = u_d + I_d, v_q = u_q + I_q. In a preload job this is v_d = U_d, v_q = U_q.
+10. Normalization: m_d = v_d / V, m_q = v_q / V.
+11. Circular limit: k = min(1, L / sqrt(m_d^2 + m_q^2)), with k = 1 when m_d = m_q = 0. The limited
+    values are m'_d = k m_d, m'_q = k m_q, v'_d = k v_d, v'_q = k v_q.
+12. Inverse Park with the ``PAIR_OUT`` pair: v_alpha = m'_d cos_o - m'_q sin_o,
+    v_beta = m'_d sin_o + m'_q cos_o.
+13. Integrators, by back-calculation: I_d = I_d + Ki_d e_d + Kb (v'_d - v_d) and
+    I_q = I_q + Ki_q e_q + Kb (v'_q - v_q). A hold job skips this step, so its integrators keep the
+    preload of step 8.
+14. Last voltage: U_d = v'_d, U_q = v'_q, except in a hold job, which leaves U unchanged.
+
+The integrators and voltages are values in per unit; the limit and the outputs are fractions of the
+DC-link voltage. The preload makes the first output of an init job equal the last applied voltage
+(as limited by the circle at the present DC-link voltage), and a hold job reproduces the preload at
+every sample without moving the integrators. Reset sets I and U of every axis to zero, so the first
+init job after reset starts from zero volts. After a trip, a disable or park the restart is therefore
+bumpless from the last voltage applied before the outage: the proportional term acts only on the
+change of the error from then on, and the integral term carries the correction.
+
+Every value above is computed to within a few units of 2^-20 of the exact result, and a model
+follows the steps in real arithmetic without rounding or saturation. Newton-Raphson iterations from
+seed tables replace the divisions: one iteration of y(2 - V y) for 1/V and one of y(3/2 - s y^2 / 2)
+for the inverse square root of s = (v_d^2 + v_q^2) / 16, each from a seed indexed by the 8 bits below
+the leading one, which leaves a relative error below 5 x 10^-6. The program forms
+k / V = min(1 / V, L / sqrt(v_d^2 + v_q^2)), with v_d^2 + v_q^2 floored at 2^-20, and applies it to
+v_d, v_q and to their rotation v_d cos_o - v_q sin_o, v_d sin_o + v_q cos_o. This equals steps 10 to
+12. For steps 13 and 14 it forms k = min(1, L V / sqrt(v_d^2 + v_q^2)) separately, so k is exactly 1
+inside the circle, v' equals v there and back-calculation leaves the integrators alone. Because s is
+held to 2^-26, the limit reaches full accuracy when L V >= 1/8.
+
+The accuracy holds while every quantity and partial sum stays inside (-32, 32) per unit: the channel
+values, I, u, v, Kp_d id_ref + I_d, Kp_q iq_ref + I_q + w psi, and v_d^2 + v_q^2 must stay below 512.
+Beyond that range results saturate and no longer follow the model.
+
+Outputs
+-------
+
+Outputs round to Q1.15 by round half up (floor(x 2^15 + 1/2)) and saturate to [-32768, 32767].
+``vref.v_alpha[n]`` and ``vref.v_beta[n]`` carry v_alpha and v_beta of step 12, and
+``vref.law[n]`` takes ``job.law`` with them. ``vref.valid[n]`` pulses once per PI job, except a hold
+job, which leaves all three unchanged. ``vref.i_alpha_ref`` and ``vref.i_beta_ref`` belong to the hysteresis-reference program and stay
+zero.
+
+The reported currents are i_d and i_q. The reported voltages vd and vq are m'_d and m'_q, the limited
+voltage as a fraction of the guarded DC-link voltage V (after normalization and after the limit).
+
+.. list-table:: STATUS words of axis n, updated at ``done`` of each PI job
+   :header-rows: 1
+
+   * - word
+     - content
+   * - 48
+     - i_d, Q1.15 sign-extended to 32 bits
+   * - 49
+     - i_q, Q1.15 sign-extended
+   * - 50
+     - vd (m'_d), Q1.15 sign-extended
+   * - 51
+     - vq (m'_q), Q1.15 sign-extended
+   * - 52
+     - [15:0] v_alpha, [31:16] v_beta, Q1.15
+   * - 53
+     - V, the guarded DC-link voltage, 32 bits with 26 fraction bits
+   * - 54
+     - flags: [0] limit active (k < 1), [1] DC-link guard active (Vdc < Vmin), [2] init, [3] hold,
+       [5:4] law
+   * - 55
+     - number of completed PI jobs of the axis, wrapping at 2^32
+
+Record
+------
+
+``rec.valid`` pulses for one cycle with ``job.done`` of every control job that runs the PI program,
+whatever the axis. The datapath does not see the capture selection of ``AX_CTRL``, so the capture
+buffer keeps the records of the selected axes and drops the others.
+
+.. list-table:: Record fields
+   :header-rows: 1
+
+   * - bits
+     - content
+   * - [15:0]
+     - i_d, Q1.15
+   * - [31:16]
+     - i_q, Q1.15
+   * - [47:32]
+     - vd (m'_d), Q1.15
+   * - [63:48]
+     - vq (m'_q), Q1.15
+   * - [79:64]
+     - sine of the Park angle, Q1.15 (``job.sin_park`` rounded, saturated)
+   * - [95:80]
+     - cosine of the Park angle, Q1.15
+   * - [97:96]
+     - axis
+   * - [99:98]
+     - law
+   * - [103:100]
+     - flags as STATUS word 54 bits [3:0]
+   * - [111:104]
+     - zero
+   * - [127:112]
+     - number of completed PI jobs of the axis, low 16 bits, including this one
+
+Reset
+-----
+
+A core reset stops a running program without ``done``, clears ``busy``, the scratch file, the state of
+every axis (I and U), the STATUS words, the record and the voltage references. Because the scheduler is
+reset with the datapath, no job is lost that was still expected to complete. The datapath accepts an
+issue in the first cycle after reset.
+
+A host reset alone does not reach the datapath. A job that runs across it completes normally, with the
+parameter words that it reads after the host has returned them to their reset values.
+
+Modulator
+=========
+
+Each axis has one modulator (``sid_pwm``, parameter ``AXIS``). It runs the axis's up-down carrier,
+produces the sample events, job events, deadlines and load points of the axis, turns the datapath's
+alpha and beta voltages into three compares, and delivers six gate requests after dead time to the gate
+stage. The carrier, the events and the gate-enable state run on the ungated clock ``clk_i``, so the
+carrier phase survives clock gating. The reference stage, the compares, the dead-time stage and the
+on-time measurement run on the axis clock ``clk_axis_i``. Both parts are reset by ``rst_ni``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction or modport
+     - use
+   * - ``clk_i``
+     - in
+     - ungated clock: carrier, events, gate enable
+   * - ``clk_axis_i``
+     - in
+     - gated clock of the axis: reference stage, compares, dead time, on-time measurement
+   * - ``rst_ni``
+     - in
+     - core reset, synchronous, active low
+   * - ``cfg``
+     - ``sid_cfg_if.pwm``
+     - ``restart``, ``axis_enable``, ``evt_lock_lost``, active set ``prm``, CFG words 16 to 23; drives
+       STATUS words 40 to 47
+   * - ``events``
+     - ``sid_event_if.pwm``
+     - drives ``sample_event``, ``job_event``, ``deadline``, ``load_point``, ``compares_ready``
+   * - ``vref``
+     - ``sid_vref_if.pwm``
+     - ``valid``, ``law``, ``v_alpha``, ``v_beta`` from the datapath
+   * - ``comp``
+     - ``sid_comp_if.pwm``
+     - ``current_pos``, ``current_neg`` per phase, for dead-time compensation
+   * - ``sw``
+     - ``sid_switch_if.pwm``
+     - switching states of the hysteresis path; drives ``ontime`` and ``ontime_valid``
+   * - ``trip``
+     - ``sid_trip_if.unit``
+     - ``released``
+   * - ``gate``
+     - ``sid_gate_if.pwm``
+     - drives ``request`` and ``running``
+   * - ``pm``
+     - ``sid_pm_if.unit``
+     - ``en_axis``, ``parked``
+
+The module drives only index ``AXIS`` of each interface array.
+
+Carrier
+-------
+
+The carrier period P is PRM_PERIOD [15:0] in cycles, with values below 16 taken as 16. One carrier
+period lasts 2P cycles. Each cycle has a phase index x from 0 to 2P-1 and a carrier value:
+
+* rising half, x from 0 to P-1: value x;
+* falling half, x from P to 2P-1: value 2P-x, so P down to 1.
+
+The zero vertex is the cycle with x = 0 and the period vertex the cycle with x = P. The rising midpoint
+is the cycle with x = floor(P/2), and the falling midpoint the cycle with x = 2P - floor(P/2).
+
+P changes only at a vertex. The new value holds from the vertex cycle on: a new P taken at the zero
+vertex sets the length of the rising half that starts there, and a new P taken at the period vertex gives
+that vertex the carrier value of the new P. P comes from three places, in this priority:
+
+#. The PERIOD latched with the compares (see Reference stage) takes effect at the vertex at which the
+   compares are transferred, or under immediate load at the first vertex after the transfer.
+#. While ``gate.running`` is low, P takes the active PRM_PERIOD at every zero vertex.
+#. Otherwise P holds.
+
+After reset and on every ``cfg.restart`` pulse (the four modulators see the same pulse) the carrier
+restarts at its programmed phase CFG_PWM_PHASE: the cycle after the reset ends, or after the cycle
+with ``restart`` high, has x = PHASE. A PHASE of 2P or more restarts at x = 0. At reset P is the
+active PRM_PERIOD, and at a restart P holds, also when the carrier restarts at a vertex. A PERIOD that
+would have taken effect there waits for the next vertex, and rule 2 waits for the next zero vertex. A
+quarter-period stagger of four axes with P = 1000 is PHASE = 0, 500, 1000 and 1500. A restart moves the
+carrier of a running axis and can shorten one pulse, so it is meant to be issued while the axes are
+disabled.
+
+Compares and gate requests
+--------------------------
+
+Phase k (0 to 2, leg k) has a compare c in use. Its switching state in cycle x is high (high side
+requested) when
+
+  x < c  or  x >= 2P - c
+
+so the high side is requested for 2c cycles per period, centred on the start of the zero vertex. c = 0
+is 0% (never high) and any c >= P is 100% (always high). In hysteresis law (below) the switching
+state is the latest ``sw.state[AXIS][k]`` instead.
+
+The dead-time stage turns the switching state s into gate requests. With DT_HIGH and DT_LOW from
+CFG_PWM_DEAD, ``gate.request[AXIS][2k]`` (high side) in cycle t+1 is high when s was high in every cycle
+from t - DT_HIGH to t, and ``gate.request[AXIS][2k+1]`` (low side) in cycle t+1 is high when s was low in
+every cycle from t - DT_LOW to t. The off-to-on gap between the two requests of a leg is therefore
+exactly DT_HIGH cycles before a high-side turn-on and DT_LOW cycles before a low-side turn-on, and a
+dead time of 0 switches both in the same cycle. The gate stage adds one register, so ``gate_o`` in cycle
+t+2 follows the carrier in cycle t. Both requests of a phase are low while the phase is not started (see
+Gate enable).
+
+Reference stage
+---------------
+
+In the cycle v in which ``vref.valid[AXIS]`` is high the stage samples ``v_alpha``, ``v_beta``, ``law``,
+the active PRM_PERIOD (clamped to 16 or more, written P' below) and ``comp.current_pos`` and
+``current_neg`` of the axis. The compares are computed in integers with 17 fraction bits
+(a1, a2 are v_alpha and v_beta as 16-bit signed integers, ``>>>`` is an arithmetic shift, which rounds
+towards minus infinity):
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - value
+   * - inverse Clarke
+     - va = 4 a1;  s = (113512 a2 + 2^14) >>> 15;  vb = s - 2 a1;  vc = -s - 2 a1
+   * - min-max injection
+     - hi = max(va, vb, vc), lo = min(va, vb, vc); for each phase d = (2 v + 2^17 - hi - lo) >>> 1,
+       limited to 0..2^17
+   * - scaling and compensation
+     - c = (d P' + 2^16 + e AMOUNT 2^17) >>> 17, limited to 0..P'; e = +1 when ``current_pos`` of the
+       phase was high, -1 when only ``current_neg`` was high, 0 otherwise
+   * - minimum pulse
+     - if 0 < c and 2c < DT_HIGH + MIN_PULSE then c = 0; otherwise, if c < P' and
+       2 (P' - c) < DT_LOW + MIN_PULSE then c = P'
+
+The minimum-pulse test uses the widths the gates will show: a high-side pulse is 2c - DT_HIGH cycles
+and a low-side pulse 2(P' - c) - DT_LOW cycles. AMOUNT is in compare counts, one count moving each
+edge by one cycle. DT_HIGH, DT_LOW, MIN_PULSE and AMOUNT are read during the computation and must not be
+changed while a reference is in the stage. The scaling uses one 16 x 18 multiplier for the three phases,
+one product per cycle. The multiplier has two pipeline stages: the first forms the products with the low
+and the high byte of P', the second adds them.
+
+The three compares, P' and the law are written into the shadow at the end of cycle v+9, and
+``event.compares_ready[AXIS]`` is high in cycle v+10. A new valid may come every three cycles. A second
+result before the shadow is transferred replaces the first.
+
+Load points
+-----------
+
+The load mode is PRM_MODE.load_mode of the active set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - load_mode
+     - load point
+   * - LOAD_ZERO
+     - every zero vertex
+   * - LOAD_PERIOD
+     - every period vertex
+   * - LOAD_BOTH
+     - every vertex
+   * - LOAD_IMMEDIATE
+     - the cycle after ``compares_ready``
+
+``event.load_point[AXIS]`` is high in every load-point cycle of a vertex mode, and under immediate load
+in each cycle that follows a transfer. The shadow is transferred into a load-point cycle when, in the
+cycle before, it held compares that had not been transferred (``compares_ready`` in that cycle
+counts) and ``running`` was not being cleared (see Gate enable). Compares ready in cycle r therefore load
+at a load point in cycle r+1 at the earliest, and under immediate load in cycle r+1.
+
+A transfer sets each phase's target. A phase takes its target as the compare in use in the first cycle,
+from the transfer on, in which one of these holds:
+
+* the switching state is the same under the compare in use and under the target;
+* the cycle is a vertex, both compares are 0 or at least P, and the compare in use has been in use since
+  the previous vertex;
+* the phase is not started (see Gate enable).
+
+A phase that took its target by the second rule takes no other target before the next vertex. In the
+usual case (the new pulse overlaps the old one at the vertex) every phase takes its target at the
+load point. Under these rules no phase makes more than one edge in a half period, and no gate pulse
+narrower than MIN_PULSE appears, under every load mode, as long as PERIOD, DT_HIGH, DT_LOW and MIN_PULSE
+stay unchanged and MIN_PULSE plus either dead time is at most P. A target replaced by a newer transfer
+before it was taken is never used.
+
+The law latched with the compares takes effect at the transfer: LAW_HYST_VAR and LAW_HYST_LIM select
+the hysteresis switching states, LAW_PI and LAW_DEADBEAT the compares.
+
+Gate enable
+-----------
+
+``gate.running[AXIS]`` goes high at the first transfer of compares written since it was last cleared,
+and is high in that load-point cycle. It is cleared, and the shadow emptied, in the cycle after any of:
+
+* ``cfg.axis_enable[AXIS]`` low, ``pm.parked`` high or ``pm.en_axis[AXIS]`` low (held clear while any
+  of them lasts);
+* ``trip.released[AXIS]``;
+* ``cfg.evt_lock_lost[AXIS]``, the pulse with which the sigma-delta bank reports that the axis has
+  lost lock.
+
+Compares count as written when their ``compares_ready`` comes after the last cycle with a cause, even
+if their ``vref.valid`` came before it. While ``running`` is low every request is low.
+
+After a loss of lock the samples of the axis are unsettled for three decimations and no job is issued
+for them, so the compares that set ``running`` again come from the first job issued after the samples
+have settled, or from a job that was already in the datapath at the pulse. A ``job_event`` that brings
+no new compares (a job that was not issued or was late) does not clear ``running``. The compares in use
+hold, and a run of sample events without an issued job is a trip cause of protection.
+
+After ``running`` rises each phase starts separately, so that its first pulse and gap are whole. With
+c its compare in use, a phase starts in the first cycle with ``running`` high that is the cycle
+x = 2P - c, for 0 < c < P, or a vertex, for c = 0 or c >= P. Under a hysteresis law it starts at once. Its requests stay
+low until then, and its dead-time history counts from the cycles before, so a high-side pulse that
+starts the phase is delayed by DT_HIGH as usual.
+
+Events
+------
+
+The sample mode is PRM_MODE.sample_mode of the active set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - sample_mode
+     - carrier points
+   * - SMP_ZERO
+     - zero vertices
+   * - SMP_PERIOD
+     - period vertices
+   * - SMP_BOTH
+     - both vertices
+   * - SMP_QUAD
+     - both vertices and both midpoints
+
+``event.sample_event[AXIS]`` is high in the cycle EVENT_DELAY cycles after each carrier point (in the
+carrier point's cycle for a delay of 0). Four delays can run at once, so EVENT_DELAY must be shorter
+than four sample intervals. A carrier point that finds all four busy gives no event and is counted in
+STATUS PWM_EVENTS.
+
+Sample and job events are given only while the axis is enabled (AX_CTRL.ENABLE), its domain clock
+runs (``pm.en_axis``) and the block is not parked, as seen in the cycle before the event. The carrier
+and the delays keep running otherwise, so the events of an axis come back at the right phase when it is
+enabled again.
+
+A restart drops every event whose delay has not run out, so no ``sample_event`` is high in the cycle
+after the ``restart`` pulse, and the first cycle after a restart (x = PHASE) is not a carrier point.
+
+In synchronous mode (PRM_MODE.async_enable = 0) ``event.job_event[AXIS]`` is ``sample_event``. In
+asynchronous mode it is the loop timer, which pulses every T cycles, T being PRM_TIMER [15:0] with values
+below 16 taken as 16. The timer restarts with the carrier (reset and ``restart``), pulses first T cycles
+later, and reads T again at every pulse. Sample events continue at the carrier points in asynchronous
+mode.
+
+``event.deadline[AXIS]`` is valid in every ``job_event`` cycle. In asynchronous mode it is T. In
+synchronous mode with a vertex load mode it is the number of cycles from the job event to the next load
+point strictly after it, computed from the carrier value y and the P of the job-event cycle: on the
+rising half, P - y to the period vertex and 2P - y to the zero vertex; on the falling half, y to the zero
+vertex and y + P to the period vertex; LOAD_BOTH takes the smaller. In synchronous mode with immediate
+load it is the interval from the event's carrier point to the next carrier point of the sample mode:
+2P for SMP_ZERO and SMP_PERIOD, P for SMP_BOTH, and for SMP_QUAD floor(P/2) from the zero vertex and the
+falling midpoint, P - floor(P/2) from the rising midpoint and the period vertex.
+
+Events run whether the axis is enabled or not.
+
+Hysteresis law and on-time measurement
+--------------------------------------
+
+The modulator keeps the latest ``sw.state[AXIS]``, taken in each cycle with ``sw.valid[AXIS]`` high.
+Under a hysteresis law it is the switching state of the three phases, ahead of the dead-time stage.
+
+In every law, each phase counts the cycles in which its switching state is high. At the end of each
+``sample_event`` cycle the three counts (saturating at 65535) go to ``sw.ontime[AXIS][k]``, which then
+hold until the next event, and ``sw.ontime_valid[AXIS]`` is high in the following cycle. A count covers
+the cycles from one sample event up to the cycle before the next. The axis clock must run for the count to
+advance.
+
+Configuration
+-------------
+
+All words reset to 0 with the host. Bits not listed are reserved.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - name
+     - bits
+     - field
+   * - 16
+     - CFG_PWM_PHASE
+     - [16:0]
+     - PHASE, carrier phase index at restart
+   * - 17
+     - CFG_PWM_EVENT
+     - [15:0]
+     - EVENT_DELAY, cycles from a carrier point to its sample event (read by the angle unit too)
+   * - 18
+     - CFG_PWM_DEAD
+     - [7:0], [15:8]
+     - DT_HIGH, cycles before a high-side turn-on; DT_LOW, cycles before a low-side turn-on
+   * - 19
+     - CFG_PWM_MIN
+     - [15:0]
+     - MIN_PULSE, shortest gate pulse in cycles
+   * - 20
+     - CFG_PWM_COMP
+     - [7:0]
+     - AMOUNT, dead-time compensation in compare counts
+   * - 21 to 23
+     - \-
+     - \-
+     - reserved
+
+The modulator reads PRM_MODE (law, sample_mode, async_enable, load_mode), PRM_PERIOD [15:0] and
+PRM_TIMER [15:0] of the active set.
+
+Status
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - name
+     - bits
+     - field
+   * - 40
+     - PWM_CARRIER
+     - [15:0], [16], [17], [20:18], [21], [22]
+     - carrier value; 1 on the rising half; ``running``; phases started; hysteresis law in use; a
+       PERIOD waits for its vertex
+   * - 41
+     - PWM_PERIOD
+     - [15:0], [31:16]
+     - P in use; P latched in the shadow
+   * - 42
+     - PWM_COMPARE01
+     - [15:0], [31:16]
+     - compare in use of phases 0 and 1
+   * - 43
+     - PWM_COMPARE2
+     - [15:0]
+     - compare in use of phase 2
+   * - 44
+     - PWM_COUNT
+     - [15:0], [31:16]
+     - transfers; ``cfg.evt_lock_lost`` pulses of the axis (both wrap)
+   * - 45
+     - PWM_EVENTS
+     - [15:0]
+     - carrier points without a free delay (wraps)
+   * - 46, 47
+     - \-
+     - \-
+     - read 0
+
+Reset
+-----
+
+A core reset restarts the carrier at PHASE with the active PRM_PERIOD, restarts the loop timer, drops
+pending events (the first cycle after the reset is not a carrier point, even at PHASE = 0), empties the shadow, sets every compare in use and target to 0, the switching states to
+0 and the on-time counts to 0, and clears ``running``. The modulator then needs fresh compares before it
+requests any gate. A reset of the host alone changes the configuration words and the active set, which
+take effect as listed above.
+
+Protection and gate stage
+=========================
+
+Protection (``sid_prot``) latches the trip causes of the four axes and holds the gate stage, the last
+register before ``gate_o``. It is the only place where a safe state is applied. It runs on the ungated
+clock ``clk_i`` and is reset by ``rst_ni``, so it acts while any domain is gated.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction or modport
+     - use
+   * - ``clk_i``
+     - in
+     - clock, ungated
+   * - ``rst_ni``
+     - in
+     - core reset, synchronous, active low
+   * - ``drv_fault_ni[11:0]``
+     - in
+     - driver fault of axis n leg k at bit 3n+k, active low, asynchronous
+   * - ``gate_o[23:0]``
+     - out
+     - axis n leg k: bit 6n+2k high side, bit 6n+2k+1 low side; high turns the switch on
+   * - ``cfg``
+     - ``sid_cfg_if.prot``
+     - ``axis_enable``, ``safe_state``, ``rearm``, CFG words 32 to 39 and 18; drives STATUS words 24 to
+       31 and ``evt_trip``
+   * - ``comp``
+     - ``sid_comp_if.prot``
+     - ``over_high``, ``under_low`` threshold flags of every channel
+   * - ``fault``
+     - ``sid_fault_if.prot``
+     - stuck, missing clock, lock, encoder (levels); overrun, missed (pulses)
+   * - ``gate``
+     - ``sid_gate_if.prot``
+     - ``request`` of every axis from its modulator
+   * - ``trip``
+     - ``sid_trip_if.prot``
+     - drives ``tripped``, ``override``, ``released``
+   * - ``pm``
+     - ``sid_pm_if.unit``
+     - ``parked``
+
+Trip causes
+-----------
+
+Each axis has 19 causes. A cause has a live condition, evaluated every cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - cause
+     - live condition of axis n
+   * - 0 to 3
+     - CAUSE_CMP_HIGH0..3
+     - ``comp.over_high[n][c]``, channel c
+   * - 4 to 7
+     - CAUSE_CMP_LOW0..3
+     - ``comp.under_low[n][c]``, channel c
+   * - 8 to 10
+     - CAUSE_DRV_FAULT0..2
+     - ``drv_fault_ni[3n+k]`` low, after a two-flop synchronizer
+   * - 11
+     - CAUSE_ENCODER
+     - ``fault.encoder[n]``
+   * - 12
+     - CAUSE_STUCK
+     - ``fault.stuck[n]``
+   * - 13
+     - CAUSE_CLK_MISSING
+     - ``fault.clk_missing[n]``
+   * - 14
+     - CAUSE_LOCK
+     - ``fault.lock_fault[n]``
+   * - 15
+     - CAUSE_OVERRUN
+     - ``fault.overrun[n]`` pulse
+   * - 16
+     - CAUSE_MISSED
+     - ``fault.missed[n]`` pulse (the scheduler counts the run of events without a job)
+   * - 17
+     - CAUSE_GATE_CONFLICT
+     - ``gate.request[n]`` asks for both gates of a leg
+   * - 18
+     - CAUSE_RESET
+     - never live; latched by the core reset
+
+A cause whose live condition is high in cycle t and whose bit is set in PROT_ENABLE is latched from cycle
+t+1. CAUSE_RESET ignores its enable: it is latched on every axis in the first cycle after the core reset.
+A latched cause stays latched until it is re-armed.
+
+Axis n is tripped (``trip.tripped[n]``) in every cycle in which it has a latched cause, or another axis
+m has a latched cause whose bit is set in m's PROT_SCOPE (scope all axes). The scope bit of CAUSE_RESET
+is ignored. ``cfg.evt_trip[n]`` pulses in the first cycle of a trip.
+
+A ``cfg.rearm[n]`` pulse in cycle t clears, at the end of t, each latched cause of axis n whose live
+condition is low in cycle t. A cause whose condition is still present stays latched, and a condition
+in the rearm cycle latches as usual. Pulse causes and CAUSE_RESET are therefore cleared by any re-arm.
+A cause of axis m with scope all trips axis n until axis m is re-armed.
+
+Gate stage
+----------
+
+In each cycle the stage computes every gate of the next cycle. Per axis, the first case that applies
+gives the target of the six gates:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - high sides
+     - low sides
+   * - tripped, stored safe state all-off
+     - off
+     - off
+   * - tripped, stored safe state low-side short
+     - off
+     - on
+   * - ``cfg.axis_enable[n]`` low or ``pm.parked`` high
+     - off
+     - off
+   * - otherwise, for each leg
+     - ``request`` bit 2k, or off when both bits of the leg are requested
+     - ``request`` bit 2k+1, or off when both are requested
+
+The safe state is ``cfg.safe_state[n]`` (AX_CTRL.SAFE) in the first cycle of the trip and is stored with
+the trip: it holds, whatever AX_CTRL.SAFE does, until the axis is no longer tripped.
+
+A gate that is off in ``gate_o`` turns on in cycle t+1 only when the other gate of its leg has been off
+in ``gate_o`` for at least its dead time in the cycles up to t: DT_HIGH for a high side and DT_LOW for a
+low side, from CFG_PWM_DEAD (word 18) of the axis, counted up to 255. Until then it stays off. A gate
+that is on stays on while its target is high. This guard holds at every boundary of an override, so the
+high side that the modulator requests when a trip is re-armed waits for the low side of the short, and
+under the low-side short each low side turns on DT_LOW cycles after its high side went off, and a low
+side that is already on stays on. In normal operation the modulator's own dead time already meets the
+guard, which then adds no delay.
+
+``trip.override[n]`` is high while the axis is tripped, disabled or parked, and ``trip.released[n]`` is
+high in the first cycle in which override is low again.
+
+Trip timing
+-----------
+
+A comparator flag that is high in cycle t (a register in the sigma-delta bank) latches its cause at the
+end of t, and ``gate_o`` turns every high side of the axis off, and every gate under the all-off state,
+from cycle t+2. That is three register stages and two cycles from the flag, inside the 10-cycle bound
+from the filter output. Under the low-side short the low sides reach the safe state DT_LOW cycles after
+their high sides went off. A driver-fault pin adds the two synchronizer cycles.
+
+Configuration
+-------------
+
+All words reset to 0 with the host. Bits not listed are reserved.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - name
+     - bits
+     - field
+   * - 32
+     - PROT_ENABLE
+     - [18:0]
+     - bit c enables cause c (bit 18 is ignored)
+   * - 33
+     - PROT_SCOPE
+     - [18:0]
+     - bit c set: cause c trips every axis; clear: its own axis only (bit 18 is ignored)
+   * - 34 to 39
+     - \-
+     - \-
+     - reserved
+
+Status
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - name
+     - bits
+     - field
+   * - 24
+     - PROT_LATCHED
+     - [18:0]
+     - latched causes of the axis
+   * - 25
+     - PROT_LIVE
+     - [18:0]
+     - live conditions of the axis, enabled or not
+   * - 26
+     - PROT_STATE
+     - [0], [1], [2], [7:4]
+     - tripped; override; safe state (1 low-side short), the stored one while tripped; axes whose
+       scope-all causes trip every axis
+   * - 27
+     - PROT_GATES
+     - [5:0]
+     - ``gate_o`` bits of the axis
+   * - 28
+     - PROT_TRIPS
+     - [15:0]
+     - trips of the axis (wraps)
+   * - 29 to 31
+     - \-
+     - \-
+     - read 0
+
+Reset
+-----
+
+A core reset sets every gate off, clears every cause but CAUSE_RESET, which it latches on every axis,
+and clears the stored safe states, the dead-time guard counts and the trip counts. Every axis is
+therefore tripped after a core reset until it is re-armed. A host reset alone clears AX_CTRL.ENABLE,
+so every axis goes to all-off through the disable case, and any trip stays latched.
+
+Power manager
+=============
+
+The power manager (``sid_pm``) holds the clock-gate wrappers of the four kinds of gated domain and the
+registers that enable them, runs the park state machine, drives the operand isolation of the datapath,
+and counts enabled cycles. It runs on the ungated clock ``clk_i``, and its state is reset by
+``rst_ni``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction or modport
+     - use
+   * - ``clk_i``
+     - in
+     - clock, ungated
+   * - ``rst_ni``
+     - in
+     - core reset, synchronous, active low
+   * - ``presetn_i``
+     - in
+     - host reset, synchronous, active low; forces the enables high
+   * - ``cfg``
+     - ``sid_cfg_if.pm``
+     - park request and axis enables; drives the counters, ``glb_status`` and ``evt_parked``
+   * - ``pm``
+     - ``sid_pm_if.pm``
+     - enables, ``isolate_dp``, ``parked`` and ``park_stop`` to the units; activity from them
+   * - ``angle``
+     - ``sid_angle_if.pm``
+     - ``req_valid``, a pending CORDIC request
+   * - ``clk_dp_o``
+     - out
+     - datapath clock
+   * - ``clk_cordic_o``
+     - out
+     - CORDIC clock
+   * - ``clk_axis_o[3:0]``
+     - out
+     - clock of axis n (filters, hysteresis path and modulator)
+   * - ``clk_cap_o``
+     - out
+     - capture buffer clock
+
+Domain enables
+--------------
+
+Each gated clock comes from one ``sid_clock_gate`` whose enable is a register in the ``clk_i`` domain.
+The register takes the value below at every clock edge, so a domain is clocked from the cycle after its
+condition holds until the cycle after it ends. That one further clock edge lets the domain register its
+own idle state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - enable
+     - condition
+   * - ``en_dp``
+     - ``dp_request`` or ``dp_busy``
+   * - ``en_cordic``
+     - ``angle.req_valid`` or ``cordic_busy``
+   * - ``en_axis[n]``
+     - ``cfg.axis_enable[n]`` and the park state is not parked (see Park)
+   * - ``en_cap``
+     - ``cap_busy``
+
+``isolate_dp`` is a register that takes the inverse of the ``en_dp`` condition, so it is low in exactly
+the cycles in which ``en_dp`` is high outside reset. The datapath forces its multiplier operands to zero
+while it is high.
+
+Every enable is also high in each cycle in which ``rst_ni`` or ``presetn_i`` is low, because a
+synchronous reset does not reach flops whose clock is stopped. Each enable register is set by either
+reset, so the enables stay high in the first cycle after the reset ends.
+
+Park
+----
+
+Park is entered while ``cfg.park_request`` (GLB_CTRL.PARK) is set and left when it is cleared.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - ``park_stop``
+     - ``parked``
+     - axis domains
+     - next state
+   * - RUN
+     - 0
+     - 0
+     - on when enabled
+     - STOP when ``park_request`` is set
+   * - STOP
+     - 1
+     - 0
+     - on when enabled
+     - RUN when ``park_request`` is cleared; PARKED when the state has lasted at least two cycles and in
+       that cycle ``dp_request``, ``dp_busy``, ``angle.req_valid`` and ``cordic_busy`` are all low
+   * - PARKED
+     - 1
+     - 1
+     - off
+     - WAKE when ``park_request`` is cleared
+   * - WAKE
+     - 1
+     - 1
+     - on when enabled
+     - RUN after two cycles
+
+The scheduler issues nothing while ``park_stop`` is high, and the two-cycle guard in STOP covers a job
+issued in the cycle in which ``park_stop`` rose. ``cfg.evt_parked`` pulses in the first cycle of PARKED.
+The axis enables fall one cycle after ``parked`` rises, so protection has already overridden the gates
+when the modulators stop. On exit the axis enables rise one cycle after WAKE is entered and ``parked``
+falls one cycle later, so every axis domain sees ``parked`` fall on a clock edge.
+
+The datapath is not clocked while parked because the scheduler raises no ``dp_request``. The CORDIC and
+capture enables follow their own conditions in every state: the CORDIC has no request while parked, and
+a host read of the capture window while parked is served.
+
+Counters
+--------
+
+The counters are 32 bits wide and wrap, so software measures an interval by the difference of two reads
+modulo 2^32 (the total counter wraps after 10.7 s at 400 MHz). A counter adds one at each clock edge that
+ends a cycle in which its enable is high, reset cycles of ``presetn_i`` included. All are 0 after a core
+reset and hold 0 while ``rst_ni`` is low.
+
+.. list-table::
+   :header-rows: 1
+
+   * - index in ``pm_count``
+     - PM_COUNT name
+     - counts cycles with
+   * - 0
+     - TOTAL
+     - any
+   * - 1
+     - DP
+     - ``en_dp``
+   * - 2
+     - CORDIC
+     - ``en_cordic``
+   * - 3 to 6
+     - AXIS0 to AXIS3
+     - ``en_axis[n]``
+   * - 7
+     - CAP
+     - ``en_cap``
+
+Status
+------
+
+GLB_STATUS is driven from ``cfg.glb_status`` and shows the current state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - [0]
+     - PARKED, ``parked``
+   * - [1]
+     - PARK_STOP, ``park_stop``
+   * - [3:2]
+     - PARK_STATE: 0 RUN, 1 STOP, 2 PARKED, 3 WAKE
+   * - [4]
+     - EN_DP
+   * - [5]
+     - EN_CORDIC
+   * - [9:6]
+     - EN_AXIS, one bit per axis
+   * - [10]
+     - EN_CAP
+   * - [11]
+     - ISOLATE_DP
+   * - [31:12]
+     - zero
+
+Resets
+------
+
+While ``rst_ni`` is low the park state returns to RUN, the counters clear, ``isolate_dp`` is set and
+every enable is high. When ``presetn_i`` alone is low the enables are high and the counters keep
+counting. The host's reset clears GLB_CTRL.PARK and the axis enables, so a parked block then passes
+through WAKE to RUN and the axis domains follow the cleared enables once the reset ends.
+
+Assertions
+----------
+
+The bound checker ``sid_pm_checker`` states that every enable is high in a cycle with either reset low,
+that ``en_dp`` is high in the cycle after ``dp_request`` or ``dp_busy``, that the axis enables and
+``en_dp`` are low from the second cycle of PARKED on (unless a reset was asserted in the previous
+cycle), that ``parked`` implies ``park_stop``, and that
+``evt_parked`` pulses only on the entry to PARKED.
