@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Prove the mutants listed in equivalent.txt equal to the RTL with eqy."""
+"""Prove the mutants listed in equivalent.txt equal to the RTL."""
 
 import pathlib
 import shutil
@@ -12,21 +12,28 @@ MOVE_LIMIT = 40
 HERE = pathlib.Path(__file__).resolve().parent
 BUILD = ROOT / "build" / "mutants_equiv"
 
-CONFIG = """[gold]
-read_slang --allow-toplevel-iface-ports --top {top} {common} {gold_files}
-prep -top {top}
+# Yosys's equivalence passes, which eqy also builds on; eqy's partitioned run did not finish
+# within fifteen minutes on the datapath's normaliser or on the host's register arrays
+SCRIPT = """read_slang --allow-toplevel-iface-ports --top {top} {common} {gold_files}
+prep -top {top} -flatten
 memory_map
 opt_clean
-
-[gate]
+rename {top} gold
+design -stash gold
 read_slang --allow-toplevel-iface-ports --top {top} {common} {gate_files}
-prep -top {top}
+prep -top {top} -flatten
 memory_map
 opt_clean
-
-[strategy sat]
-use sat
-depth 2
+rename {top} gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+equiv_make gold gate equiv
+hierarchy -top equiv
+equiv_struct
+equiv_simple -seq 2
+equiv_induct
+equiv_status -assert
 """
 
 
@@ -59,16 +66,17 @@ def main():
                 text[index] = indent + new + "\n"
             target.write_text("".join(text))
             gate_files.append(str(target))
-        config = work / "proof.eqy"
-        config.write_text(CONFIG.format(
+        config = work / "proof.ys"
+        config.write_text(SCRIPT.format(
             top=top,
             common=" ".join(str(ROOT / entry.strip()) for entry in
                             (ROOT / "rtl/common/sid_common.f").read_text().splitlines()
                             if entry.strip()), gold_files=" ".join(str(ROOT / entry) for entry in files),
             gate_files=" ".join(gate_files)))
-        result = subprocess.run(["eqy", "-j", "4", "-f", str(config), "-d", str(work / "out")],
+        result = subprocess.run(["yosys", "-q", "-l", str(work / "proof.log"), str(config)],
                                 cwd=work, capture_output=True, text=True)
-        proved = result.returncode == 0 and "DONE (PASS" in result.stdout
+        log = (work / "proof.log").read_text() if (work / "proof.log").exists() else ""
+        proved = result.returncode == 0 and "Equivalence successfully proven!" in log
         print(f"{ident} {'proved equivalent' if proved else 'NOT proved'}")
         failed += 0 if proved else 1
     print(f"{0 if failed else 1} passed, {failed} failed")
