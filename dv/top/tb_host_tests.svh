@@ -729,3 +729,112 @@ task automatic test_random_init();
   end
   check_reset_values(1'b1);
 endtask
+
+// write, expect no PSLVERR, read back under the defined fields
+task automatic write_read_ok(input logic [PADDR_W-1:0] addr, input logic [31:0] data,
+                             input logic [31:0] mask, input string name);
+  write_expect_ok(addr, data, 4'hf, name);
+  read_expect(addr, data & mask, '1, name);
+endtask
+
+task automatic expect_commit(input int axis, input bit pending, input string when);
+  logic [31:0] data;
+  bus_read(axis_addr(axis, AX_CMD), data);
+  check(data[AX_CMD_COMMIT] === pending, $sformatf(
+        "axis %0d AX_CMD.COMMIT reads %0b %s", axis, data[AX_CMD_COMMIT], when));
+endtask
+
+// CAP_CTRL has no field given, so only the strobed bytes may take written ones
+task automatic cap_ctrl_strobe(input logic [31:0] data, input logic [3:0] strobe);
+  logic [31:0] old_value;
+  logic [31:0] after;
+  logic [31:0] bytes;
+  for (int i = 0; i < 4; i++) bytes[8*i+:8] = {8{strobe[i]}};
+  bus_read(REG_CAP_CTRL, old_value);
+  write_expect_ok(REG_CAP_CTRL, data, strobe, "CAP_CTRL");
+  bus_read(REG_CAP_CTRL, after);
+  check((after & ~bytes) === (old_value & ~bytes), $sformatf(
+        "CAP_CTRL unstrobed byte changed: %08h to %08h", old_value, after));
+  check((after & bytes & ~data) === 32'h0, $sformatf(
+        "CAP_CTRL %08h holds a one not written (%08h, strobe %h)", after, data, strobe));
+endtask
+
+// every other writable register accepts writes while a commit is pending
+task automatic test_reg_commit_other();
+  logic [31:0] committed;
+  logic [31:0] data;
+  logic slverr;
+  int other;
+  int cfg_word;
+
+  cfg_word = CFG_SDM_FIRST + 4;
+  for (int axis = 0; axis < NUM_AXES; axis++) begin
+    other = (axis + 1) % NUM_AXES;
+    committed = 32'd2000 + 32'(axis);
+
+    // slow preparation holds the commit
+    write_expect_ok(cfg_addr(axis, CFG_SCHED_FIRST), 32'd15 << 8, 4'hf, "SCHED_CTRL");
+    write_expect_ok(shadow_addr(axis, PRM_TIMER), committed, 4'hf, "PRM_SHADOW");
+    write_expect_ok(axis_addr(axis, AX_CMD), 32'h1 << AX_CMD_COMMIT, 4'hf, "AX_CMD");
+    expect_commit(axis, 1'b1, "after the commit write");
+    expect_commit(other, 1'b0, "on the other axis");
+    access_expect_error(1'b1, shadow_addr(axis, PRM_TIMER), "pending PRM_SHADOW");
+
+    // park stays clear, or the commit would apply at once
+    write_read_ok(REG_GLB_CTRL, 32'hffff_fffe, 32'h1, "GLB_CTRL");
+    write_read_ok(REG_SDM_DIV, 32'hffff_ffc0 | 32'(21 + axis), 32'h3f, "SDM_DIV");
+    write_read_ok(REG_GLB_IRQ_ENABLE, 32'h5a5a_5a5a ^ 32'(axis), 32'h3, "GLB_IRQ_ENABLE");
+    cap_ctrl_strobe(32'ha5c3_3c5a ^ {8{axis[3:0]}}, 4'hf);
+    write_read_ok(axis_addr(axis, AX_CTRL), 32'hffff_fffe ^ 32'(axis << 4), 32'h7f1, "AX_CTRL");
+    write_read_ok(axis_addr(other, AX_CTRL), 32'haaaa_aaaa ^ 32'(axis << 8), 32'h7f1,
+                  "other AX_CTRL");
+    write_read_ok(axis_addr(axis, AX_REF), 32'h1234_8765 ^ 32'(axis), '1, "AX_REF");
+    write_read_ok(axis_addr(axis, AX_IRQ_ENABLE), 32'hffff_ffea ^ 32'(axis), 32'h3f,
+                  "AX_IRQ_ENABLE");
+    write_read_ok(cfg_addr(axis, cfg_word), 32'h7f00_00ff ^ 32'(axis), cfg_mask(cfg_word), "CFG");
+    write_read_ok(shadow_addr(other, PRM_VLIMIT), 32'h0000_4321 ^ 32'(axis), prm_mask(PRM_VLIMIT),
+                  "other PRM_SHADOW");
+
+    // still pending, shadow still refused
+    expect_commit(axis, 1'b1, "after the other writes");
+    bus_write_raw(shadow_addr(axis, PRM_TIMER), 32'd3000, slverr);
+    check(slverr === 1'b1, $sformatf("axis %0d shadow write while pending not refused", axis));
+    expect_commit(axis, 1'b1, "after the refused shadow write");
+
+    // the commit applies exactly the committed word
+    wait_commit(axis);
+    read_expect(active_addr(axis, PRM_TIMER), committed & prm_mask(PRM_TIMER), '1, "PRM_ACTIVE");
+    read_expect(shadow_addr(axis, PRM_TIMER), committed & prm_mask(PRM_TIMER), '1, "PRM_SHADOW");
+
+    // back to reset values
+    write_expect_ok(cfg_addr(axis, CFG_SCHED_FIRST), 32'h0, 4'hf, "SCHED_CTRL");
+    write_expect_ok(REG_SDM_DIV, 32'd20, 4'hf, "SDM_DIV");
+    write_expect_ok(REG_GLB_IRQ_ENABLE, 32'h0, 4'hf, "GLB_IRQ_ENABLE");
+    write_expect_ok(REG_CAP_CTRL, 32'h0, 4'hf, "CAP_CTRL");
+    write_expect_ok(axis_addr(axis, AX_CTRL), 32'h0, 4'hf, "AX_CTRL");
+    write_expect_ok(axis_addr(other, AX_CTRL), 32'h0, 4'hf, "AX_CTRL");
+    write_expect_ok(axis_addr(axis, AX_REF), 32'h0, 4'hf, "AX_REF");
+    write_expect_ok(axis_addr(axis, AX_IRQ_ENABLE), 32'h0, 4'hf, "AX_IRQ_ENABLE");
+    write_expect_ok(cfg_addr(axis, cfg_word), 32'h0, 4'hf, "CFG");
+    write_expect_ok(shadow_addr(other, PRM_VLIMIT), 32'h0, 4'hf, "PRM_SHADOW");
+  end
+
+  // GLB_CTRL with PSTRB[0] low keeps PARK
+  write_expect_ok(REG_GLB_CTRL, 32'h1, 4'hf, "GLB_CTRL");
+  read_expect(REG_GLB_CTRL, 32'h1, '1, "GLB_CTRL");
+  write_expect_ok(REG_GLB_CTRL, 32'h0, 4'b1110, "GLB_CTRL");
+  read_expect(REG_GLB_CTRL, 32'h1, '1, "GLB_CTRL after a write without PSTRB[0]");
+  write_expect_ok(REG_GLB_CTRL, 32'hffff_fffe, 4'hf, "GLB_CTRL");
+  read_expect(REG_GLB_CTRL, 32'h0, '1, "GLB_CTRL");
+  write_expect_ok(REG_GLB_CTRL, 32'h1, 4'b1110, "GLB_CTRL");
+  read_expect(REG_GLB_CTRL, 32'h0, '1, "GLB_CTRL after a write without PSTRB[0]");
+
+  // CAP_CTRL with some strobes
+  write_expect_ok(REG_CAP_CTRL, 32'hffff_ffff, 4'hf, "CAP_CTRL");
+  for (int strobe = 1; strobe < 15; strobe++) begin
+    cap_ctrl_strobe(32'h0, 4'(strobe));
+    cap_ctrl_strobe(32'hffff_ffff, 4'(strobe));
+    cap_ctrl_strobe(32'h3c5a_a5c3, 4'(strobe));
+  end
+  write_expect_ok(REG_CAP_CTRL, 32'h0, 4'hf, "CAP_CTRL");
+endtask

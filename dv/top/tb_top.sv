@@ -347,6 +347,7 @@ module tb_top;
   `SID_TEST("reg_errors", test_reg_errors())
   `SID_TEST("reg_back_to_back", test_reg_back_to_back())
   `SID_TEST("reg_commit", test_reg_commit())
+  `SID_TEST("reg_commit_other", test_reg_commit_other())
   `SID_TEST("reg_irq", test_reg_irq())
   `SID_TEST("reset_host_mid", test_reset_host_mid())
   `SID_TEST("reset_core_mid", test_reset_core_mid())

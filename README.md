@@ -80,7 +80,7 @@ mutants and test.
 | CORDIC sine and cosine | at least 24 correct bits | largest error 4.6 LSB of Q2.30 | `make test` (cordic) |
 | clock at the slow corner | 2.5 ns | worst setup slack +116 ps, 163,240 cells, 22,266 um2 | `make synth` |
 | line and branch coverage of the RTL over every test on Verilator | 90% | 99.8% of lines, 99.1% of branches, 61 exclusions with reasons | `make coverage` |
-| mutants | every one caught, at most two waived | 27 caught, 2 proved equivalent, 1 waived | `make mutants`, `make mutants-equiv` |
+| mutants | every one caught, at most two waived | 27 caught, 1 proved equivalent, 2 waived | `make mutants`, `make mutants-equiv` |
 
 ## Known issues
 
@@ -100,9 +100,10 @@ Tests that fail (they run in every `make test` and are listed in `dv/known_failu
 
 Weaknesses found and left:
 
-- The two surviving equivalent mutants are proved with Yosys's equivalence passes
-  (`equiv_make`, `equiv_struct`, `equiv_simple`, `equiv_induct`) rather than eqy, whose partitioned
-  run did not finish within fifteen minutes on the datapath's normaliser or the host's register arrays.
+- The surviving equivalent mutant M31 is proved with Yosys's equivalence passes (`equiv_make`,
+  `equiv_struct`, `equiv_simple`, `equiv_induct`) rather than eqy, whose partitioned run did not
+  finish within fifteen minutes on the datapath's normaliser. M36 (a slice truncated to the same bits)
+  is waived because neither run finished on the host's register arrays within twenty minutes.
 - The scheduler's bound checker still orders slots by the difference of two deadlines and skips pairs
   more than 2^17 cycles apart; the formal proof checks the slack order the RTL uses.
 - A sine and cosine pair from an old event that arrives after its slot was refilled counts for the new
