@@ -309,6 +309,24 @@ module tb_top;
   `include "tb_loop_tests.svh"
   `include "tb_review_tests.svh"
 
+  // each test runs in a process of its own, so that Verilator, which inlines every
+  // task, compiles many moderate functions instead of one very large one
+  `define SID_TEST(NAME, CALL) \
+  initial begin \
+    @(test_start); \
+    if (test_name == NAME) begin \
+      test_found = 1'b1; \
+      CALL; \
+      finish_test(); \
+    end \
+  end
+
+  // each of these files registers its own tests
+  `include "tb_deadbeat_tests.svh"
+  `include "tb_hyst_tests.svh"
+  `include "tb_cap_tests.svh"
+  `include "tb_corner_tests.svh"
+
   initial begin
     rst_n   = 1'b0;
     presetn = 1'b0;
@@ -327,18 +345,6 @@ module tb_top;
       check(1'b0, $sformatf("unknown test %s", test_name));
       finish_test();
     end
-  end
-
-  // each test runs in a process of its own, so that Verilator, which inlines every
-  // task, compiles many moderate functions instead of one very large one
-  `define SID_TEST(NAME, CALL) \
-  initial begin \
-    @(test_start); \
-    if (test_name == NAME) begin \
-      test_found = 1'b1; \
-      CALL; \
-      finish_test(); \
-    end \
   end
 
   `SID_TEST("reg_reset", test_reg_reset())

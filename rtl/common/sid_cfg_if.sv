@@ -17,11 +17,17 @@ interface sid_cfg_if;
   sid_word_t ref_dq[NUM_AXES];
   sid_cfg_words_t cfg[NUM_AXES];
   sid_prm_words_t prm[NUM_AXES];
+  sid_prm_words_t prm_shadow[NUM_AXES];
 
   // commit and re-arm
   logic [NUM_AXES-1:0] commit_pending;
   logic [NUM_AXES-1:0] apply;
   logic [NUM_AXES-1:0] rearm;
+
+  // derived coefficients
+  logic [NUM_AXES-1:0] coef_active;
+  logic [NUM_AXES-1:0] coef_valid;
+  sid_coef_words_t dp_coef[NUM_AXES];
 
   // unit status words
   sid_word_t sdm_status[NUM_AXES][ST_SDM_WORDS];
@@ -46,8 +52,8 @@ interface sid_cfg_if;
   modport host(
       output park_request, sdm_div, restart, cap_trigger_sw, cap_ctrl,
       output axis_enable, ch_enable, safe_state, angle_src, capture_select, ref_dq, cfg, prm,
-      output commit_pending, rearm,
-      input apply,
+      output prm_shadow, commit_pending, rearm,
+      input apply, coef_valid, dp_coef,
       input sdm_status, enc_status, prot_status, sched_status, pwm_status, dp_status, pm_count,
       input glb_status, cap_status,
       input evt_trip, evt_overrun, evt_lock_lost, evt_index, evt_skipped, evt_cap_triggered,
@@ -66,12 +72,12 @@ interface sid_cfg_if;
 
   modport sched(
       input axis_enable, ch_enable, ref_dq, prm, cfg, commit_pending,
-      output apply, sched_status, evt_overrun, evt_skipped
+      output apply, coef_active, coef_valid, sched_status, evt_overrun, evt_skipped
   );
 
   modport dp(
-      input prm, cfg,
-      output dp_status
+      input prm, prm_shadow, cfg, coef_active,
+      output dp_status, dp_coef
   );
 
   modport pwm(

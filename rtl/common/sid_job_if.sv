@@ -7,6 +7,10 @@ interface sid_job_if;
   sid_law_e law;
   logic init;
   logic hold;
+  logic restart;
+  logic coef_bank;
+  logic [PREP_CHUNK_W-1:0] chunk;
+  logic prep_active;
   sid_sample_t sample[CH_PER_AXIS];
   sid_trig_t sin_park;
   sid_trig_t cos_park;
@@ -20,12 +24,12 @@ interface sid_job_if;
   logic done;
 
   modport sched(
-      output issue, kind, axis, law, init, hold, sample, sin_park, cos_park, sin_out, cos_out,
+      output issue, kind, axis, law, init, hold, restart, coef_bank, chunk, prep_active, sample, sin_park, cos_park, sin_out, cos_out,
       output omega, id_ref, iq_ref,
       input busy, done
   );
   modport dp(
-      input issue, kind, axis, law, init, hold, sample, sin_park, cos_park, sin_out, cos_out,
+      input issue, kind, axis, law, init, hold, restart, coef_bank, chunk, prep_active, sample, sin_park, cos_park, sin_out, cos_out,
       input omega, id_ref, iq_ref,
       output busy, done
   );

@@ -141,6 +141,15 @@ package sid_pkg;
   localparam int PRM_WORDS = 32;
   localparam int STATUS_WORDS = 64;
 
+  // derived coefficients and preparation
+  localparam int COEF_WORDS = 16;
+  localparam logic [9:0] AX_COEF_BASE = 10'h080;
+  localparam int PREP_CHUNK_W = 4;
+  localparam int PREP_CHUNKS = 8;
+
+  // sample-event tag of sine and cosine requests
+  localparam int EVENT_TAG_W = 2;
+
   // GLB_CTRL fields
   localparam int GLB_CTRL_PARK = 0;
 
@@ -250,6 +259,7 @@ package sid_pkg;
   // per-unit views of the host's registers
   typedef sid_word_t [CFG_WORDS-1:0] sid_cfg_words_t;
   typedef sid_word_t [PRM_WORDS-1:0] sid_prm_words_t;
+  typedef sid_word_t [COEF_WORDS-1:0] sid_coef_words_t;
 
   // writable bits of each CFG and PRM word; reserved bits hold zero
   function automatic sid_word_t cfg_mask(input int word);
