@@ -29,6 +29,30 @@
 #define SID_PM_COUNT_AXIS0     3u
 #define SID_PM_COUNT_CAP       7u
 
+/* capture control and status */
+#define SID_CAP_CTRL_ARM       (1u << 0)
+#define SID_CAP_CTRL_FAULT_TRIGGER (1u << 1)
+#define SID_CAP_CTRL_POST_SHIFT 8u
+#define SID_CAP_CTRL_POST_MASK (0xFFu << 8)
+
+#define SID_CAP_ST_STATE_MASK  0x3u
+#define SID_CAP_STATE_IDLE     0u
+#define SID_CAP_STATE_RUN      1u
+#define SID_CAP_STATE_POST     2u
+#define SID_CAP_STATE_FROZEN   3u
+#define SID_CAP_ST_WRAPPED     (1u << 2)
+#define SID_CAP_ST_FAULT       (1u << 3)
+#define SID_CAP_ST_WPTR_SHIFT  8u
+#define SID_CAP_ST_TRIG_PTR_SHIFT 16u
+#define SID_CAP_ST_POST_LEFT_SHIFT 24u
+#define SID_CAP_ST_FIELD_MASK  0xFFu
+
+/* capture window: word k of the record in slot s */
+#define SID_CAP_WINDOW_BASE    0x2000u
+#define SID_CAP_SLOTS          256u
+#define SID_CAP_RECORD_WORDS   4u
+#define SID_CAP_WORD(s, k)     (SID_CAP_WINDOW_BASE + 16u * (uint32_t)(s) + 4u * (uint32_t)(k))
+
 /* axis blocks */
 #define SID_AXIS_BASE          0x1000u
 #define SID_AXIS_STRIDE        0x0400u
@@ -43,10 +67,12 @@
 #define SID_AX_PRM_SHADOW(n, w) (SID_AXIS(n) + 0x200u + 4u * (uint32_t)(w))
 #define SID_AX_PRM_ACTIVE(n, w) (SID_AXIS(n) + 0x280u + 4u * (uint32_t)(w))
 #define SID_AX_STATUS(n, w)    (SID_AXIS(n) + 0x300u + 4u * (uint32_t)(w))
+#define SID_AX_COEF(n, w)      (SID_AXIS(n) + 0x080u + 4u * (uint32_t)(w))
 
 #define SID_CFG_WORDS          64u
 #define SID_PRM_WORDS          32u
 #define SID_STATUS_WORDS       64u
+#define SID_COEF_WORDS         16u
 
 #define SID_AX_CTRL_ENABLE     (1u << 0)
 #define SID_AX_CTRL_CH_EN_SHIFT 4u
@@ -57,6 +83,7 @@
 
 #define SID_AX_CMD_COMMIT      (1u << 0)
 #define SID_AX_CMD_REARM       (1u << 1)
+#define SID_AX_CMD_COEF_VALID  (1u << 2)
 
 #define SID_AX_IRQ_TRIP        (1u << 0)
 #define SID_AX_IRQ_OVERRUN     (1u << 1)
@@ -86,6 +113,9 @@
 #define SID_PRM_TS             21u
 #define SID_PRM_WSCALE         22u
 #define SID_PRM_VDC_MIN        23u
+#define SID_PRM_HYST_BAND      25u
+#define SID_PRM_HYST_DWELL     26u
+#define SID_PRM_HYST_RATE      27u
 
 #define SID_PRM_MODE_LAW_SHIFT 0u
 #define SID_PRM_MODE_SAMPLE_SHIFT 2u
@@ -122,6 +152,7 @@
 #define SID_ST_SCHED_FIRST     32u
 #define SID_ST_PWM_FIRST       40u
 #define SID_ST_DP_FIRST        48u
+#define SID_ST_HYST_FIRST      56u
 
 /* trip causes */
 #define SID_CAUSE_CMP_HIGH(c)  (1u << (0u + (uint32_t)(c)))

@@ -11,7 +11,9 @@ rtl/common/sid_gate_if.sv
 rtl/common/sid_trip_if.sv
 rtl/common/sid_fault_if.sv
 rtl/common/sid_record_if.sv
+rtl/common/sid_cap_bus_if.sv
 rtl/common/sid_pm_if.sv
 rtl/common/sid_sync.sv
 rtl/common/sid_clock_gate.sv
 rtl/common/sid_ram_sp.sv
+rtl/common/fakeram7_256x32.sv

@@ -21,7 +21,7 @@ interface sid_pm_if;
   modport sched(input en_dp, parked, park_stop, output dp_request);
   modport dp(input isolate_dp, output dp_busy);
   modport cordic(input en_cordic, output cordic_busy);
-  modport cap(input en_cap, output cap_busy);
+  modport cap(input en_cap, parked, output cap_busy);
   modport unit(input en_axis, parked);
 
 endinterface

@@ -11,19 +11,21 @@ module sid_ram_sp #(
 );
 
   localparam int BITS = DEPTH * WIDTH;
+  localparam int MACRO_DEPTH = 256;
+  localparam int MACRO_WIDTH = 32;
+  localparam int FLOP_MAX_BITS = 4096;
 
-`ifdef SYNTHESIS
-  if (BITS > 4096) begin : g_macro
-    if (DEPTH == 256 && WIDTH % 32 == 0) begin : g_256x32
-      // one 256x32 macro per 32-bit slice
-      for (genvar slice = 0; slice < WIDTH / 32; slice++) begin : g_slice
+  if (BITS > FLOP_MAX_BITS) begin : g_macro
+    if (DEPTH == MACRO_DEPTH && WIDTH % MACRO_WIDTH == 0) begin : g_256x32
+      // one 256x32 macro per 32-bit slice, all on one address
+      for (genvar slice = 0; slice < WIDTH / MACRO_WIDTH; slice++) begin : g_slice
         fakeram7_256x32 u_ram (
             .clk(clk_i),
             .ce_in(ce_i),
             .we_in(we_i),
             .addr_in(addr_i),
-            .wd_in(wdata_i[32*slice+:32]),
-            .rd_out(rdata_o[32*slice+:32])
+            .wd_in(wdata_i[MACRO_WIDTH*slice+:MACRO_WIDTH]),
+            .rd_out(rdata_o[MACRO_WIDTH*slice+:MACRO_WIDTH])
         );
       end
     end else begin : g_unsupported
@@ -31,6 +33,8 @@ module sid_ram_sp #(
     end
   end else begin : g_flops
     logic [WIDTH-1:0] mem_q[DEPTH];
+
+    // read data holds until the next read, as the macro does
     always_ff @(posedge clk_i) begin
       if (ce_i) begin
         if (we_i) begin
@@ -41,19 +45,5 @@ module sid_ram_sp #(
       end
     end
   end
-`else
-  logic [WIDTH-1:0] mem_q[DEPTH];
-
-  // read data holds until the next read, as the macro does
-  always_ff @(posedge clk_i) begin
-    if (ce_i) begin
-      if (we_i) begin
-        mem_q[addr_i] <= wdata_i;
-      end else begin
-        rdata_o <= mem_q[addr_i];
-      end
-    end
-  end
-`endif
 
 endmodule

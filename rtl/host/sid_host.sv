@@ -18,7 +18,8 @@ module sid_host
 
     output logic [NUM_IRQ-1:0] irq_o,
 
-    sid_cfg_if.host cfg
+    sid_cfg_if.host cfg,
+    sid_cap_bus_if.host cap_bus
 );
 
   typedef enum logic [1:0] {
@@ -48,13 +49,21 @@ module sid_host
   logic read_only;
   logic needs_core;
   logic is_shadow;
+  logic is_window;
+  logic coef_word;
   logic access;
   logic error;
   logic unmapped_q;
   logic refused_q;
   logic shadow_q;
   logic core_q;
+  logic window_q;
   logic write_en;
+
+  // capture window reads
+  logic window_wait_q;
+  logic window_access;
+  logic window_complete;
 
   // global registers
   logic park_q;
@@ -65,6 +74,7 @@ module sid_host
   sid_word_t cap_ctrl_q;
   logic restart_q;
   logic cap_trigger_q;
+  logic cap_arm_q;
   logic [GLB_IRQ_W-1:0] glb_events;
 
   // per-axis register views
@@ -90,12 +100,14 @@ module sid_host
   assign block = block_e'(axis_offset[9:8]);
   assign word = axis_offset[7:2];
   assign prm_active = axis_offset[7];
+  assign coef_word = axis_offset[7:6] == 2'b10;
 
   always_comb begin
     mapped = 1'b0;
     read_only = 1'b0;
     needs_core = 1'b0;
     is_shadow = 1'b0;
+    is_window = 1'b0;
     unique case (region)
       REGION_GLOBAL: begin
         unique casez (paddr_i[11:0])
@@ -103,10 +115,10 @@ module sid_host
             mapped = 1'b1;
             read_only = 1'b1;
           end
-          12'h004, 12'h00C, 12'h018, 12'h020: begin
+          12'h004, 12'h00C, 12'h018: begin
             mapped = 1'b1;
           end
-          12'h008: begin
+          12'h008, 12'h020: begin
             mapped = 1'b1;
             needs_core = 1'b1;
           end
@@ -131,8 +143,14 @@ module sid_host
       REGION_AXIS: begin
         unique case (block)
           BLOCK_CONTROL: begin
-            mapped = axis_offset[7:0] <= 8'h10 && axis_offset[1:0] == 2'b00;
-            needs_core = axis_offset[7:0] == 8'h04;
+            if (coef_word) begin
+              mapped = 32'(axis_offset[5:2]) < COEF_WORDS;
+              read_only = 1'b1;
+              needs_core = 1'b1;
+            end else begin
+              mapped = axis_offset[7:0] <= 8'h10;
+              needs_core = axis_offset[7:0] == 8'h04;
+            end
           end
           BLOCK_CFG: begin
             mapped = 1'b1;
@@ -152,6 +170,12 @@ module sid_host
           end
         endcase
       end
+      REGION_CAPTURE: begin
+        mapped = 1'b1;
+        read_only = 1'b1;
+        needs_core = 1'b1;
+        is_window = 1'b1;
+      end
       default: begin
         mapped = 1'b0;
       end
@@ -168,6 +192,7 @@ module sid_host
       refused_q <= pwrite_i && read_only;
       shadow_q <= pwrite_i && is_shadow;
       core_q <= needs_core;
+      window_q <= !pwrite_i && is_window && mapped;
     end
   end
 
@@ -176,12 +201,49 @@ module sid_host
   assign error = unmapped_q
                || refused_q
                || (shadow_q && ax_pending[axis])
-               || (core_q && !rst_ni);
+               || (core_q && !rst_ni)
+               || (window_q && window_wait_q && cap_bus.done && cap_bus.error);
   assign write_en = access & pwrite_i & !error;
 
-  assign pready_o = presetn_i;
-  assign pslverr_o = access & error;
-  assign prdata_o = (access && !pwrite_i && !error) ? rdata_q : '0;
+  // a window read waits for the capture buffer, which drops a pending read in core reset, so the
+  // read then completes at once with PSLVERR
+  assign window_access = access && window_q;
+  assign window_complete = !rst_ni || (window_wait_q && cap_bus.done);
+
+  assign pready_o = presetn_i && !(window_access && !window_complete);
+  assign pslverr_o = access && pready_o && error;
+
+  always_comb begin
+    prdata_o = '0;
+    if (access && pready_o && !pwrite_i && !error) begin
+      prdata_o = window_q ? cap_bus.rdata : rdata_q;
+    end
+  end
+
+  // window request, in the setup cycle or, after a reset, in the access phase
+  always_comb begin
+    cap_bus.read = 1'b0;
+    if (psel_i && presetn_i && rst_ni && !window_wait_q && !cap_bus.busy) begin
+      if (!penable_i) begin
+        cap_bus.read = !pwrite_i && is_window && mapped;
+      end else begin
+        cap_bus.read = window_q;
+      end
+    end
+  end
+
+  assign cap_bus.slot = paddr_i[4+:CAP_SLOT_W];
+  assign cap_bus.word = paddr_i[2+:CAP_WORD_W];
+
+  always_ff @(posedge clk_i) begin
+    if (!presetn_i || !rst_ni) begin
+      window_wait_q <= 1'b0;
+    end else if (cap_bus.read) begin
+      window_wait_q <= 1'b1;
+    end else if (cap_bus.done) begin
+      window_wait_q <= 1'b0;
+    end
+  end
 
   // global registers
   always_ff @(posedge clk_i) begin
@@ -210,7 +272,7 @@ module sid_host
         12'h020: begin
           for (int byte_index = 0; byte_index < 4; byte_index++) begin
             if (pstrb_i[byte_index]) begin
-              cap_ctrl_q[8*byte_index+:8] <= pwdata_i[8*byte_index+:8];
+              cap_ctrl_q[8*byte_index+:8] <= pwdata_i[8*byte_index+:8] & CAP_CTRL_MASK[8*byte_index+:8];
             end
           end
         end
@@ -225,11 +287,14 @@ module sid_host
     if (!presetn_i || !rst_ni) begin
       restart_q <= 1'b0;
       cap_trigger_q <= 1'b0;
+      cap_arm_q <= 1'b0;
     end else begin
       restart_q <= write_en && region == REGION_GLOBAL && paddr_i[11:0] == 12'h008
                  && pstrb_i[0] && pwdata_i[GLB_CMD_RESTART];
       cap_trigger_q <= write_en && region == REGION_GLOBAL && paddr_i[11:0] == 12'h008
                      && pstrb_i[0] && pwdata_i[GLB_CMD_CAP_TRIGGER];
+      cap_arm_q <= write_en && region == REGION_GLOBAL && paddr_i[11:0] == 12'h020
+                 && pstrb_i[0] && pwdata_i[CAP_CTRL_ARM];
     end
   end
 
@@ -258,7 +323,11 @@ module sid_host
   assign cfg.sdm_div = sdm_div_q;
   assign cfg.restart = restart_q;
   assign cfg.cap_trigger_sw = cap_trigger_q;
-  assign cfg.cap_ctrl = cap_ctrl_q;
+  // the arm pulse rides on its own bit, which the register itself never holds
+  always_comb begin
+    cfg.cap_ctrl = cap_ctrl_q;
+    cfg.cap_ctrl[CAP_CTRL_ARM] = cap_arm_q;
+  end
 
   // axes
   for (genvar axis_index = 0; axis_index < NUM_AXES; axis_index++) begin : g_axis
@@ -315,8 +384,9 @@ module sid_host
       end else if (status_word < ST_DP_FIRST + ST_DP_WORDS) begin : g_dp
         assign ax_status[axis_index][status_word] =
             cfg.dp_status[axis_index][status_word-ST_DP_FIRST];
-      end else begin : g_reserved
-        assign ax_status[axis_index][status_word] = '0;
+      end else begin : g_hyst
+        assign ax_status[axis_index][status_word] =
+            cfg.hyst_status[axis_index][status_word-ST_HYST_FIRST];
       end
     end
   end
@@ -348,7 +418,7 @@ module sid_host
               8'h08: read_value = ax_ref[axis];
               8'h0C: read_value = ax_irq_status[axis];
               8'h10: read_value = ax_irq_enable[axis];
-              default: read_value = '0;
+              default: read_value = coef_word ? cfg.dp_coef[axis][axis_offset[5:2]] : '0;
             endcase
           end
           BLOCK_CFG: read_value = ax_cfg[axis][word];

@@ -189,13 +189,18 @@ module sid_host_axis
 
   for (genvar word = 0; word < PRM_WORDS; word++) begin : g_prm
     assign cfg.prm[AXIS][word] = active_q[word];
+    assign cfg.prm_shadow[AXIS][word] = shadow_q[word];
     assign shadow_word_o[word] = shadow_q[word];
     assign active_word_o[word] = active_q[word];
   end
 
   // read values
   assign ctrl_o = sid_word_t'(ctrl_q);
-  assign cmd_o = sid_word_t'(pending_q);
+  always_comb begin
+    cmd_o = '0;
+    cmd_o[AX_CMD_COMMIT] = pending_q;
+    cmd_o[AX_CMD_COEF_VALID] = cfg.coef_valid[AXIS];
+  end
   assign ref_o = ref_q;
   assign irq_status_o = sid_word_t'(irq_status_q);
   assign irq_enable_o = sid_word_t'(irq_enable_q);

@@ -130,7 +130,7 @@ module sid_pm
       en_dp_q <= pm.dp_request || pm.dp_busy;
       en_cordic_q <= angle.req_valid || pm.cordic_busy;
       en_axis_q <= (state_q == PARK_PARKED) ? '0 : cfg.axis_enable;
-      en_cap_q <= pm.cap_busy;
+      en_cap_q <= pm.cap_busy && !parked_q;
     end
   end
 

@@ -15,7 +15,8 @@ module sid_pm_checker
     input logic parked_state,
     input logic evt_parked,
     input logic req_valid,
-    input logic cordic_busy
+    input logic cordic_busy,
+    input logic cap_busy
 );
 
   logic reset_active;
@@ -35,8 +36,18 @@ module sid_pm_checker
   ) |-> (en_axis == '0) && !en_dp)
   else $error("axis or datapath domain enabled while parked");
 
+  assert property (@(posedge clk_i) disable iff (reset_active) parked && $past(
+      parked
+  ) && !$past(
+      reset_active
+  ) |-> !en_cap)
+  else $error("capture domain enabled while parked");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid || cordic_busy |=> en_cordic)
   else $error("cordic enable low after a request");
+
+  assert property (@(posedge clk_i) cap_busy && !parked |=> en_cap)
+  else $error("capture enable low after a request");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) parked |-> park_stop)
   else $error("parked without park stop");

@@ -26,6 +26,29 @@ int sid_header_value(const char *name, int index, int word)
     if (!strcmp(name, "AX_PRM_SHADOW")) return SID_AX_PRM_SHADOW(index, word);
     if (!strcmp(name, "AX_PRM_ACTIVE")) return SID_AX_PRM_ACTIVE(index, word);
     if (!strcmp(name, "AX_STATUS")) return SID_AX_STATUS(index, word);
+    if (!strcmp(name, "AX_COEF")) return SID_AX_COEF(index, word);
+    if (!strcmp(name, "COEF_WORDS")) return SID_COEF_WORDS;
+    if (!strcmp(name, "AX_CMD_COEF_VALID")) return SID_AX_CMD_COEF_VALID;
+    if (!strcmp(name, "CAP_WORD")) return SID_CAP_WORD(index, word);
+    if (!strcmp(name, "CAP_WINDOW_BASE")) return SID_CAP_WINDOW_BASE;
+    if (!strcmp(name, "CAP_SLOTS")) return SID_CAP_SLOTS;
+    if (!strcmp(name, "CAP_RECORD_WORDS")) return SID_CAP_RECORD_WORDS;
+    if (!strcmp(name, "CAP_CTRL_ARM")) return SID_CAP_CTRL_ARM;
+    if (!strcmp(name, "CAP_CTRL_FAULT_TRIGGER")) return SID_CAP_CTRL_FAULT_TRIGGER;
+    if (!strcmp(name, "CAP_CTRL_POST_SHIFT")) return SID_CAP_CTRL_POST_SHIFT;
+    if (!strcmp(name, "CAP_CTRL_POST_MASK")) return SID_CAP_CTRL_POST_MASK;
+    if (!strcmp(name, "CAP_ST_STATE_MASK")) return SID_CAP_ST_STATE_MASK;
+    if (!strcmp(name, "CAP_STATE")) {
+        const unsigned states[] = {SID_CAP_STATE_IDLE, SID_CAP_STATE_RUN, SID_CAP_STATE_POST,
+                                   SID_CAP_STATE_FROZEN};
+        return (int)states[index];
+    }
+    if (!strcmp(name, "CAP_ST_WRAPPED")) return SID_CAP_ST_WRAPPED;
+    if (!strcmp(name, "CAP_ST_FAULT")) return SID_CAP_ST_FAULT;
+    if (!strcmp(name, "CAP_ST_WPTR_SHIFT")) return SID_CAP_ST_WPTR_SHIFT;
+    if (!strcmp(name, "CAP_ST_TRIG_PTR_SHIFT")) return SID_CAP_ST_TRIG_PTR_SHIFT;
+    if (!strcmp(name, "CAP_ST_POST_LEFT_SHIFT")) return SID_CAP_ST_POST_LEFT_SHIFT;
+    if (!strcmp(name, "CAP_ST_FIELD_MASK")) return SID_CAP_ST_FIELD_MASK;
     if (!strcmp(name, "AX_CTRL_ENABLE")) return SID_AX_CTRL_ENABLE;
     if (!strcmp(name, "AX_CTRL_CH_EN_SHIFT")) return SID_AX_CTRL_CH_EN_SHIFT;
     if (!strcmp(name, "AX_CTRL_SAFE")) return SID_AX_CTRL_SAFE_LOW_SHORT;
@@ -47,14 +70,16 @@ int sid_header_value(const char *name, int index, int word)
                                   SID_PRM_GAIN(0), SID_PRM_OFFSET(0), SID_PRM_KP_D, SID_PRM_KI_D,
                                   SID_PRM_KP_Q, SID_PRM_KI_Q, SID_PRM_KB, SID_PRM_R, SID_PRM_LD,
                                   SID_PRM_LQ, SID_PRM_PSI, SID_PRM_TS, SID_PRM_WSCALE,
-                                  SID_PRM_VDC_MIN};
+                                  SID_PRM_VDC_MIN, SID_PRM_HYST_BAND, SID_PRM_HYST_DWELL,
+                                  SID_PRM_HYST_RATE};
         return (int)words[index];
     }
     if (!strcmp(name, "FIRST")) {
         const unsigned words[] = {SID_CFG_SDM_FIRST, SID_CFG_PWM_FIRST, SID_CFG_ENC_FIRST,
                                   SID_CFG_PROT_FIRST, SID_CFG_SCHED_FIRST, SID_CFG_DP_FIRST,
                                   SID_ST_SDM_FIRST, SID_ST_ENC_FIRST, SID_ST_PROT_FIRST,
-                                  SID_ST_SCHED_FIRST, SID_ST_PWM_FIRST, SID_ST_DP_FIRST};
+                                  SID_ST_SCHED_FIRST, SID_ST_PWM_FIRST, SID_ST_DP_FIRST,
+                                  SID_ST_HYST_FIRST};
         return (int)words[index];
     }
     if (!strcmp(name, "CAUSE")) {

@@ -60,7 +60,38 @@ module tb_regs_header;
       for (int word = 0; word < STATUS_WORDS; word++) begin
         check("AX_STATUS", axis, word, base + AX_STATUS_BASE + 4 * word);
       end
+      for (int word = 0; word < COEF_WORDS; word++) begin
+        check("AX_COEF", axis, word, base + AX_COEF_BASE + 4 * word);
+      end
     end
+    check("COEF_WORDS", 0, 0, COEF_WORDS);
+
+    // capture window and its registers
+    check("CAP_WINDOW_BASE", 0, 0, CAP_WINDOW_BASE);
+    check("CAP_SLOTS", 0, 0, CAP_DEPTH);
+    check("CAP_RECORD_WORDS", 0, 0, CAP_RECORD_W / 32);
+    for (int slot = 0; slot < CAP_DEPTH; slot += 17) begin
+      for (int word = 0; word < CAP_RECORD_W / 32; word++) begin
+        check("CAP_WORD", slot, word, CAP_WINDOW_BASE + (CAP_RECORD_W / 8) * slot + 4 * word);
+      end
+    end
+    check("CAP_WORD", CAP_DEPTH - 1, 3, CAP_WINDOW_BASE + (CAP_RECORD_W / 8) * (CAP_DEPTH - 1) + 12);
+    check("CAP_CTRL_ARM", 0, 0, 1 << CAP_CTRL_ARM);
+    check("CAP_CTRL_FAULT_TRIGGER", 0, 0, 1 << CAP_CTRL_FAULT_TRIGGER);
+    check("CAP_CTRL_POST_SHIFT", 0, 0, CAP_CTRL_POST_LSB);
+    check("CAP_CTRL_POST_MASK", 0, 0, ((1 << CAP_POST_W) - 1) << CAP_CTRL_POST_LSB);
+    check("CAP_CTRL_FAULT_TRIGGER", 0, 0, CAP_CTRL_MASK & ~(((1 << CAP_POST_W) - 1) << CAP_CTRL_POST_LSB));
+    check("CAP_ST_STATE_MASK", 0, 0, 3 << CAP_ST_STATE_LSB);
+    check("CAP_STATE", 0, 0, CAP_IDLE);
+    check("CAP_STATE", 1, 0, CAP_RUN);
+    check("CAP_STATE", 2, 0, CAP_POST);
+    check("CAP_STATE", 3, 0, CAP_FROZEN);
+    check("CAP_ST_WRAPPED", 0, 0, 1 << CAP_ST_WRAPPED);
+    check("CAP_ST_FAULT", 0, 0, 1 << CAP_ST_FAULT);
+    check("CAP_ST_WPTR_SHIFT", 0, 0, CAP_ST_WPTR_LSB);
+    check("CAP_ST_TRIG_PTR_SHIFT", 0, 0, CAP_ST_TRIG_PTR_LSB);
+    check("CAP_ST_POST_LEFT_SHIFT", 0, 0, CAP_ST_POST_LEFT_LSB);
+    check("CAP_ST_FIELD_MASK", 0, 0, (1 << CAP_SLOT_W) - 1);
 
     // fields
     check("AX_CTRL_ENABLE", 0, 0, 1 << AX_CTRL_ENABLE);
@@ -70,6 +101,7 @@ module tb_regs_header;
     check("AX_CTRL_CAPTURE", 0, 0, 1 << AX_CTRL_CAPTURE);
     check("AX_CMD_COMMIT", 0, 0, 1 << AX_CMD_COMMIT);
     check("AX_CMD_REARM", 0, 0, 1 << AX_CMD_REARM);
+    check("AX_CMD_COEF_VALID", 0, 0, 1 << AX_CMD_COEF_VALID);
     check("AX_IRQ", 0, 0, 1 << AX_IRQ_TRIP);
     check("AX_IRQ", 1, 0, 1 << AX_IRQ_OVERRUN);
     check("AX_IRQ", 2, 0, 1 << AX_IRQ_LOCK_LOST);
@@ -96,6 +128,9 @@ module tb_regs_header;
     check("PRM", 15, 0, PRM_TS);
     check("PRM", 16, 0, PRM_WSCALE);
     check("PRM", 17, 0, PRM_VDC_MIN);
+    check("PRM", 18, 0, PRM_HYST_BAND);
+    check("PRM", 19, 0, PRM_HYST_DWELL);
+    check("PRM", 20, 0, PRM_HYST_RATE);
 
     // word ranges
     check("FIRST", 0, 0, CFG_SDM_FIRST);
@@ -110,6 +145,7 @@ module tb_regs_header;
     check("FIRST", 9, 0, ST_SCHED_FIRST);
     check("FIRST", 10, 0, ST_PWM_FIRST);
     check("FIRST", 11, 0, ST_DP_FIRST);
+    check("FIRST", 12, 0, ST_HYST_FIRST);
 
     // trip causes
     check("CAUSE", 0, 0, 1 << CAUSE_CMP_HIGH0);

@@ -176,7 +176,7 @@ module tb_pm;
       m_en_dp_q = pm.dp_request || pm.dp_busy;
       m_en_cordic_q = angle.req_valid || pm.cordic_busy;
       m_en_axis_q = (m_state == M_PARKED) ? '0 : cfg.axis_enable;
-      m_en_cap_q = pm.cap_busy;
+      m_en_cap_q = pm.cap_busy && !(m_state == M_PARKED || m_state == M_WAKE);
     end
     m_isolate_q = !rst_n || !(pm.dp_request || pm.dp_busy);
 
@@ -329,7 +329,12 @@ module tb_pm;
     tb_cordic_busy = 1'b0;
     wait_cycles(6);
     if (!pm.parked || (pm.en_axis != '0) || pm.en_dp) fail("park: not parked");
-    wait_cycles(20);
+    wait_cycles(10);
+    tb_cap_busy = 1'b1;
+    wait_cycles(2);
+    if (pm.en_cap) fail("park: capture domain enabled while parked");
+    tb_cap_busy = 1'b0;
+    wait_cycles(8);
     tb_park = 1'b0;
     wait_cycles(6);
     if (pm.parked || pm.park_stop || (pm.en_axis != 4'b1011)) fail("park: not left");

@@ -1,0 +1,4 @@
+-f rtl/common/sid_common.f
+-f rtl/cap/sid_cap.f
+-f rtl/cap/sid_cap_sva.f
+dv/unit/cap/tb_cap.sv

@@ -1,0 +1,1 @@
+rtl/cap/sid_cap.sv
