@@ -9,6 +9,7 @@ interface sid_event_if;
 
   modport pwm(output sample_event, job_event, deadline, load_point, compares_ready);
   modport bank(input sample_event);
+  modport hyst(input sample_event);
   modport angle(input sample_event, job_event);
   modport sched(input sample_event, job_event, deadline, load_point, compares_ready);
 

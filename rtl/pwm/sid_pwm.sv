@@ -18,15 +18,14 @@ module sid_pwm
 
   localparam int PHASE_W = PERIOD_W + 1;
   localparam int SLOTS = 4;
-  localparam int SOURCES = 4;
+  localparam int SOURCES = 3;
   localparam int COUNT_W = 16;
   localparam sid_period_t PERIOD_MIN = sid_period_t'(16);
 
   typedef enum logic [1:0] {
-    PERIOD_HOLD = 2'd0,
+    PERIOD_HOLD   = 2'd0,
     PERIOD_SHADOW = 2'd1,
-    PERIOD_PENDING = 2'd2,
-    PERIOD_ACTIVE = 2'd3
+    PERIOD_ACTIVE = 2'd2
   } period_source_e;
 
   typedef enum logic [1:0] {
@@ -88,8 +87,7 @@ module sid_pwm
   logic rising_d;
   sid_period_t period_q;
   sid_period_t period_d;
-  sid_period_t period_pending_q;
-  logic period_pending_flag_q;
+  logic period_waits;
   logic [PERIOD_W:0] restart_reset;
   logic restart_beyond;
   logic restart_rising;
@@ -163,13 +161,17 @@ module sid_pwm
   assign lock_lost = cfg.evt_lock_lost[AXIS];
   assign clear_now = !cfg.axis_enable[AXIS] || pm.parked || !pm.en_axis[AXIS] ||
       trip.released[AXIS] || lock_lost;
-  assign transfer = shadow_has && !clear_now && (load_vertex || mode.load_mode == LOAD_IMMEDIATE);
+
+  // compares for a new PERIOD load at a zero vertex in every load mode, so no low pulse spans it
+  logic period_new;
+  assign period_new = shadow_period != period_q;
+  assign period_waits = period_new && !(zero_next && !cfg.restart);
+  assign transfer = shadow_has && !clear_now && (period_new ? !period_waits :
+      (load_vertex || mode.load_mode == LOAD_IMMEDIATE));
 
   always_comb begin
     if (transfer && period_vertex) begin
       period_source = PERIOD_SHADOW;
-    end else if (period_pending_flag_q && period_vertex) begin
-      period_source = PERIOD_PENDING;
     end else if (!running_q && zero_next && !cfg.restart) begin
       period_source = PERIOD_ACTIVE;
     end else begin
@@ -179,7 +181,6 @@ module sid_pwm
 
   assign period_candidate[PERIOD_HOLD] = period_q;
   assign period_candidate[PERIOD_SHADOW] = shadow_period;
-  assign period_candidate[PERIOD_PENDING] = period_pending_q;
   assign period_candidate[PERIOD_ACTIVE] = prm_period;
   assign period_d = period_candidate[period_source];
 
@@ -203,23 +204,15 @@ module sid_pwm
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      count_q <= restart_reset[PERIOD_W-1:0];
-      rising_q <= restart_reset[PERIOD_W];
+      count_q   <= restart_reset[PERIOD_W-1:0];
+      rising_q  <= restart_reset[PERIOD_W];
       turning_q <= turning_reset;
-      period_q <= prm_period;
-      period_pending_q <= '0;
-      period_pending_flag_q <= 1'b0;
+      period_q  <= prm_period;
     end else begin
       count_q   <= count_d;
       rising_q  <= rising_d;
       turning_q <= turning_d;
       period_q  <= period_d;
-      if (transfer && !period_vertex) begin
-        period_pending_q <= shadow_period;
-        period_pending_flag_q <= 1'b1;
-      end else if (period_vertex) begin
-        period_pending_flag_q <= 1'b0;
-      end
     end
   end
 
@@ -434,6 +427,12 @@ module sid_pwm
   // reference stage and compare shadow
   sid_period_t shadow_compare[NUM_LEGS];
   logic shadow_hyst;
+  logic [DEAD_W-1:0] shadow_dead_high;
+  logic [DEAD_W-1:0] shadow_dead_low;
+  logic [15:0] shadow_min_pulse;
+  logic [DEAD_W-1:0] loaded_dead_high;
+  logic [DEAD_W-1:0] loaded_dead_low;
+  logic [15:0] loaded_min_pulse;
 
   sid_pwm_ref u_ref (
       .clk_i(clk_axis_i),
@@ -449,9 +448,16 @@ module sid_pwm
       .dead_low_i(dead_low),
       .min_pulse_i(min_pulse),
       .amount_i(comp_amount),
+      .running_i(running_q),
+      .dead_high_loaded_i(loaded_dead_high),
+      .dead_low_loaded_i(loaded_dead_low),
+      .min_pulse_loaded_i(loaded_min_pulse),
       .compare_o(shadow_compare),
       .period_o(shadow_period),
       .hyst_o(shadow_hyst),
+      .dead_high_o(shadow_dead_high),
+      .dead_low_o(shadow_dead_low),
+      .min_pulse_o(shadow_min_pulse),
       .ready_toggle_o(ready_toggle)
   );
 
@@ -481,14 +487,19 @@ module sid_pwm
       .rising_i(rising_q),
       .period_i(period_q),
       .transfer_i(transfer),
+      .restart_i(cfg.restart),
       .shadow_compare_i(shadow_compare),
       .shadow_hyst_i(shadow_hyst),
+      .shadow_dead_high_i(shadow_dead_high),
+      .shadow_dead_low_i(shadow_dead_low),
+      .shadow_min_pulse_i(shadow_min_pulse),
       .running_i(running_q),
       .sw_valid_i(sw.valid[AXIS]),
       .sw_state_i(sw.state[AXIS]),
       .sample_event_i(sample_event_q),
-      .dead_high_i(dead_high),
-      .dead_low_i(dead_low),
+      .dead_high_loaded_o(loaded_dead_high),
+      .dead_low_loaded_o(loaded_dead_low),
+      .min_pulse_loaded_o(loaded_min_pulse),
       .request_o(request),
       .started_o(started),
       .hyst_o(hyst_active),
@@ -528,13 +539,14 @@ module sid_pwm
   assign gate.request[AXIS] = gate_request;
   assign gate.running[AXIS] = running_q;
 
+  assign sw.hyst_active[AXIS] = hyst_active;
   assign sw.ontime_valid[AXIS] = ontime_valid;
   for (genvar k = 0; k < NUM_LEGS; k++) begin : g_ontime
     assign sw.ontime[AXIS][k] = ontime[k];
   end
 
   assign cfg.pwm_status[AXIS][0] = {
-    9'd0, period_pending_flag_q, hyst_active, started, running_q, rising_q, count_q
+    9'd0, shadow_full_q && period_waits, hyst_active, started, running_q, rising_q, count_q
   };
   assign cfg.pwm_status[AXIS][1] = {shadow_period, period_q};
   assign cfg.pwm_status[AXIS][2] = {compare_in_use[1], compare_in_use[0]};

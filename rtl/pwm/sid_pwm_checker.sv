@@ -7,8 +7,8 @@ module sid_pwm_checker
     input logic en_axis,
     input logic [GATES_PER_AXIS-1:0] request,
     input logic running,
-    input logic [DEAD_W-1:0] dead_high,
-    input logic [DEAD_W-1:0] dead_low,
+    input logic [DEAD_W-1:0] dead_high[NUM_LEGS],
+    input logic [DEAD_W-1:0] dead_low[NUM_LEGS],
     input logic vref_valid,
     input logic compares_ready,
     input sid_period_t count,
@@ -17,45 +17,24 @@ module sid_pwm_checker
     input logic turning
 );
 
-  localparam logic [8:0] SETTLE = 9'd256;
   localparam int REFERENCE_LATENCY = 10;
+  localparam logic [DEAD_W:0] OFF_MAX = '1;
 
-  // own off counters, and quiet time since a dead-time change
-  logic [GATES_PER_AXIS-1:0][DEAD_W:0] off_count;
-  logic [GATES_PER_AXIS-1:0][DEAD_W+1:0] run_off;
-  logic [GATES_PER_AXIS-1:0][DEAD_W+1:0] run_off_q;
-  logic [DEAD_W-1:0] dead_high_q;
-  logic [DEAD_W-1:0] dead_low_q;
-  logic [8:0] quiet;
-
-  always_comb begin
-    for (int g = 0; g < GATES_PER_AXIS; g++) begin
-      run_off[g] = request[g] ? '0 : {1'b0, off_count[g]} + 1'b1;
-    end
-  end
+  // cycles each request has been low
+  logic [DEAD_W:0] off_count[GATES_PER_AXIS];
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      off_count <= '0;
-      run_off_q <= '0;
-      dead_high_q <= '0;
-      dead_low_q <= '0;
-      quiet <= '0;
+      for (int g = 0; g < GATES_PER_AXIS; g++) begin
+        off_count[g] <= '0;
+      end
     end else begin
       for (int g = 0; g < GATES_PER_AXIS; g++) begin
         if (request[g]) begin
           off_count[g] <= '0;
-        end else if (off_count[g] != '1) begin
+        end else if (off_count[g] != OFF_MAX) begin
           off_count[g] <= off_count[g] + 1'b1;
         end
-      end
-      run_off_q   <= run_off;
-      dead_high_q <= dead_high;
-      dead_low_q  <= dead_low;
-      if (dead_high != dead_high_q || dead_low != dead_low_q) begin
-        quiet <= '0;
-      end else if (quiet != SETTLE) begin
-        quiet <= quiet + 9'd1;
       end
     end
   end
@@ -75,15 +54,16 @@ module sid_pwm_checker
     a_exclusive :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !(request[2*k] && request[2*k+1]));
 
+    // every turn-on waits for the dead time in use by its phase
     a_gap_high :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        (quiet == SETTLE && !request[2*k]) |=>
-        (!request[2*k] || run_off_q[2*k+1] >= {2'b0, dead_high_q}));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+        request[2*k]
+    ) |-> off_count[2*k+1] >= {1'b0, dead_high[k]});
 
     a_gap_low :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        (quiet == SETTLE && !request[2*k+1]) |=>
-        (!request[2*k+1] || run_off_q[2*k] >= {2'b0, dead_low_q}));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+        request[2*k+1]
+    ) |-> off_count[2*k] >= {1'b0, dead_low[k]});
   end
 
   a_idle_off :

@@ -7,14 +7,19 @@ module sid_pwm_out
     input logic rising_i,
     input sid_period_t period_i,
     input logic transfer_i,
+    input logic restart_i,
     input sid_period_t shadow_compare_i[NUM_LEGS],
     input logic shadow_hyst_i,
+    input logic [DEAD_W-1:0] shadow_dead_high_i,
+    input logic [DEAD_W-1:0] shadow_dead_low_i,
+    input logic [15:0] shadow_min_pulse_i,
     input logic running_i,
     input logic sw_valid_i,
     input logic [NUM_LEGS-1:0] sw_state_i,
     input logic sample_event_i,
-    input logic [DEAD_W-1:0] dead_high_i,
-    input logic [DEAD_W-1:0] dead_low_i,
+    output logic [DEAD_W-1:0] dead_high_loaded_o,
+    output logic [DEAD_W-1:0] dead_low_loaded_o,
+    output logic [15:0] min_pulse_loaded_o,
     output logic [GATES_PER_AXIS-1:0] request_o,
     output logic [NUM_LEGS-1:0] started_o,
     output logic hyst_o,
@@ -28,7 +33,11 @@ module sid_pwm_out
 
   logic vertex;
   logic hyst_q;
+  logic leave_q;
   logic [NUM_LEGS-1:0] state_q;
+  logic [DEAD_W-1:0] target_dead_high_q;
+  logic [DEAD_W-1:0] target_dead_low_q;
+  logic [15:0] target_min_pulse_q;
 
   assign vertex = (rising_i && count_i == '0) || (!rising_i && count_i == period_i);
 
@@ -41,13 +50,22 @@ module sid_pwm_out
     return compare == '0 || compare >= period;
   endfunction
 
+  // the settings of the last transfer come with its compares
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      hyst_q  <= 1'b0;
+      hyst_q <= 1'b0;
+      leave_q <= 1'b0;
       state_q <= '0;
+      target_dead_high_q <= '0;
+      target_dead_low_q <= '0;
+      target_min_pulse_q <= '0;
     end else begin
+      leave_q <= transfer_i && hyst_q && !shadow_hyst_i;
       if (transfer_i) begin
         hyst_q <= shadow_hyst_i;
+        target_dead_high_q <= shadow_dead_high_i;
+        target_dead_low_q <= shadow_dead_low_i;
+        target_min_pulse_q <= shadow_min_pulse_i;
       end
       if (sw_valid_i) begin
         state_q <= sw_state_i;
@@ -62,7 +80,12 @@ module sid_pwm_out
   logic [NUM_LEGS-1:0] held_q;
   logic [NUM_LEGS-1:0] lock_q;
   logic [NUM_LEGS-1:0] started_q;
+  logic [NUM_LEGS-1:0] hold_q;
   logic [NUM_LEGS-1:0] switch_q;
+  logic [DEAD_W-1:0] dead_high_q[NUM_LEGS];
+  logic [DEAD_W-1:0] dead_low_q[NUM_LEGS];
+  logic [DEAD_W-1:0] dead_high_next_q[NUM_LEGS];
+  logic [DEAD_W-1:0] dead_low_next_q[NUM_LEGS];
   logic [DEAD_W-1:0] dead_count_q[NUM_LEGS];
   logic [GATES_PER_AXIS-1:0] request_q;
   sid_period_t ontime_count_q[NUM_LEGS];
@@ -78,8 +101,18 @@ module sid_pwm_out
     sid_period_t compare;
     logic start;
     logic started_d;
+    logic hold;
+    logic release_hold;
+    logic carrier_state;
     logic switch_d;
+    logic [DEAD_W-1:0] dead_high_next_d;
+    logic [DEAD_W-1:0] dead_low_next_d;
+    logic edge_d;
+    logic [DEAD_W-1:0] dead_high_d;
+    logic [DEAD_W-1:0] dead_low_d;
     logic [DEAD_W-1:0] dead_count_d;
+    logic high_d;
+    logic low_d;
 
     assign on_use = switch_on(count_i, rising_i, use_q[k]);
     assign on_target = switch_on(count_i, rising_i, target_q[k]);
@@ -89,24 +122,44 @@ module sid_pwm_out
     ) && extreme(
         target_q[k], period_i
     );
-    assign take = pending_q[k] && (!started_q[k] || ((!lock_q[k] || vertex) && (same || flip)));
+    // a hold keeps the switching state across a carrier restart or the end of hysteresis
+    assign hold = hold_q[k] || (leave_q && started_q[k]);
+    assign take = pending_q[k] && (!started_q[k] || hyst_q || leave_q ||
+        (!hold_q[k] && (!lock_q[k] || vertex) && (same || flip)));
     assign compare = take ? target_q[k] : use_q[k];
+    assign carrier_state = switch_on(count_i, rising_i, compare);
+    assign release_hold = (extreme(
+        compare, period_i
+    ) && (carrier_state == switch_q[k] || vertex)) ||
+        (count_i == compare && rising_i != switch_q[k]);
+    assign dead_high_next_d = take ? target_dead_high_q : dead_high_next_q[k];
+    assign dead_low_next_d = take ? target_dead_low_q : dead_low_next_q[k];
 
     // a phase starts where its first pulse is whole
     always_comb begin
       if (hyst_q) begin
         start = 1'b1;
-      end else if (extreme(compare, period_i)) begin
-        start = vertex;
+      end else if (compare == '0) begin
+        start = rising_i && count_i == '0;
+      end else if (compare >= period_i) begin
+        start = !rising_i && count_i == period_i;
       end else begin
         start = !rising_i && count_i == compare;
       end
     end
 
     assign started_d = running_i && (started_q[k] || start);
-    assign switch_d = hyst_q ? state_q[k] : (take ? on_target : on_use);
-    assign dead_count_d = (switch_d != switch_q[k]) ? '0 :
+    assign switch_d = hyst_q ? state_q[k] : (hold && !release_hold) ? switch_q[k] : carrier_state;
+    // dead times change at a state edge, so a turn-on under way keeps the delay it started with
+    assign edge_d = switch_d != switch_q[k];
+    assign dead_high_d = edge_d ? dead_high_next_d : dead_high_q[k];
+    assign dead_low_d = edge_d ? dead_low_next_d : dead_low_q[k];
+    assign dead_count_d = edge_d ? '0 :
         (dead_count_q[k] == DEAD_MAX) ? DEAD_MAX : dead_count_q[k] + DEAD_W'(1);
+
+    // a gate that is on stays on while its state holds, so a new dead time never cuts it
+    assign high_d = started_d && switch_d && (request_q[2*k] || dead_count_d >= dead_high_d);
+    assign low_d = started_d && !switch_d && (request_q[2*k+1] || dead_count_d >= dead_low_d);
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
@@ -116,7 +169,12 @@ module sid_pwm_out
         held_q[k] <= 1'b0;
         lock_q[k] <= 1'b0;
         started_q[k] <= 1'b0;
+        hold_q[k] <= 1'b0;
         switch_q[k] <= 1'b0;
+        dead_high_q[k] <= '0;
+        dead_low_q[k] <= '0;
+        dead_high_next_q[k] <= '0;
+        dead_low_next_q[k] <= '0;
         dead_count_q[k] <= '0;
         request_q[2*k] <= 1'b0;
         request_q[2*k+1] <= 1'b0;
@@ -142,10 +200,19 @@ module sid_pwm_out
         end
 
         started_q[k] <= started_d;
+        if (restart_i && !hyst_q) begin
+          hold_q[k] <= started_q[k];
+        end else begin
+          hold_q[k] <= started_d && hold && !release_hold && !hyst_q;
+        end
         switch_q[k] <= switch_d;
+        dead_high_q[k] <= dead_high_d;
+        dead_low_q[k] <= dead_low_d;
+        dead_high_next_q[k] <= dead_high_next_d;
+        dead_low_next_q[k] <= dead_low_next_d;
         dead_count_q[k] <= dead_count_d;
-        request_q[2*k] <= started_d && switch_d && dead_count_d >= dead_high_i;
-        request_q[2*k+1] <= started_d && !switch_d && dead_count_d >= dead_low_i;
+        request_q[2*k] <= high_d;
+        request_q[2*k+1] <= low_d;
       end
     end
 
@@ -171,6 +238,9 @@ module sid_pwm_out
     end
   end
 
+  assign dead_high_loaded_o = target_dead_high_q;
+  assign dead_low_loaded_o = target_dead_low_q;
+  assign min_pulse_loaded_o = target_min_pulse_q;
   assign request_o = request_q;
   assign started_o = started_q;
   assign hyst_o = hyst_q;

@@ -14,9 +14,16 @@ module sid_pwm_ref
     input logic [DEAD_W-1:0] dead_low_i,
     input logic [15:0] min_pulse_i,
     input logic [7:0] amount_i,
+    input logic running_i,
+    input logic [DEAD_W-1:0] dead_high_loaded_i,
+    input logic [DEAD_W-1:0] dead_low_loaded_i,
+    input logic [15:0] min_pulse_loaded_i,
     output sid_period_t compare_o[NUM_LEGS],
     output sid_period_t period_o,
     output logic hyst_o,
+    output logic [DEAD_W-1:0] dead_high_o,
+    output logic [DEAD_W-1:0] dead_low_o,
+    output logic [15:0] min_pulse_o,
     output logic ready_toggle_o
 );
 
@@ -28,6 +35,7 @@ module sid_pwm_ref
   localparam int PART_W = DUTY_W + HALF_W;
   localparam int SUM_W = PRODUCT_W + 2;
   localparam int CLARKE_W = Q15_W + OPERAND_W;
+  localparam int LIMIT_W = PERIOD_W + 4;
 
   // sqrt(3)/2 with 17 fraction bits
   localparam logic signed [OPERAND_W-1:0] SQRT3_HALF = 18'sd113512;
@@ -35,6 +43,40 @@ module sid_pwm_ref
 
   typedef logic signed [VOLT_W-1:0] volt_t;
   typedef logic [DUTY_W-1:0] duty_t;
+  typedef logic signed [LIMIT_W-1:0] limit_t;
+
+  // settings that travel with a reference
+  typedef struct packed {
+    logic [DEAD_W-1:0] dead_high;
+    logic [DEAD_W-1:0] dead_low;
+    logic [15:0] min_pulse;
+    logic [7:0] amount;
+  } setting_t;
+
+  // the settings the compares in use were computed for
+  typedef struct packed {
+    logic [DEAD_W-1:0] dead_high;
+    logic [DEAD_W-1:0] dead_low;
+    logic [15:0] min_pulse;
+  } loaded_t;
+
+  typedef struct packed {
+    limit_t high;
+    limit_t low;
+  } limits_t;
+
+  // A pulse that spans a take is formed by a turn-on of the old compare and a turn-off of the new
+  // one. Its old half holds at least (DT_old + MIN_old) / 2, so the new half is sized for the new
+  // minimum against the old dead time as well as for the new settings alone.
+  function automatic limit_t pulse_limit(
+      input logic [DEAD_W-1:0] dead, input logic [15:0] min_pulse,
+      input logic [DEAD_W-1:0] dead_old, input logic [15:0] min_old);
+    limit_t plain;
+    limit_t across;
+    plain  = LIMIT_W'(dead) + LIMIT_W'(min_pulse);
+    across = LIMIT_W'(dead_old) + (LIMIT_W'(min_pulse) <<< 1) - LIMIT_W'(min_old);
+    return (across > plain) ? across : plain;
+  endfunction
 
   // input capture and beta product
   logic valid1_q;
@@ -42,6 +84,8 @@ module sid_pwm_ref
   sid_q15_t alpha1_q;
   sid_period_t period1_q;
   logic hyst1_q;
+  setting_t setting1_q;
+  loaded_t loaded1_q;
   logic [NUM_LEGS-1:0] pos1_q;
   logic [NUM_LEGS-1:0] neg1_q;
 
@@ -59,6 +103,12 @@ module sid_pwm_ref
       alpha1_q <= v_alpha_i;
       period1_q <= period_i;
       hyst1_q <= (law_i == LAW_HYST_VAR) || (law_i == LAW_HYST_LIM);
+      setting1_q <= '{dead_high_i, dead_low_i, min_pulse_i, amount_i};
+      if (running_i) begin
+        loaded1_q <= '{dead_high_loaded_i, dead_low_loaded_i, min_pulse_loaded_i};
+      end else begin
+        loaded1_q <= '{dead_high_i, dead_low_i, min_pulse_i};
+      end
       pos1_q <= current_pos_i;
       neg1_q <= current_neg_i;
     end
@@ -69,6 +119,8 @@ module sid_pwm_ref
   volt_t phase2_q[NUM_LEGS];
   sid_period_t period2_q;
   logic hyst2_q;
+  setting_t setting2_q;
+  limits_t limits2_q;
   logic [NUM_LEGS-1:0] pos2_q;
   logic [NUM_LEGS-1:0] neg2_q;
   volt_t beta_scaled;
@@ -92,6 +144,13 @@ module sid_pwm_ref
       phase2_q[2] <= -beta_scaled - (alpha_scaled <<< 1);
       period2_q <= period1_q;
       hyst2_q <= hyst1_q;
+      setting2_q <= setting1_q;
+      limits2_q.high <= pulse_limit(
+          setting1_q.dead_high, setting1_q.min_pulse, loaded1_q.dead_high, loaded1_q.min_pulse
+      );
+      limits2_q.low <= pulse_limit(
+          setting1_q.dead_low, setting1_q.min_pulse, loaded1_q.dead_low, loaded1_q.min_pulse
+      );
       pos2_q <= pos1_q;
       neg2_q <= neg1_q;
     end
@@ -104,6 +163,8 @@ module sid_pwm_ref
   volt_t low3_q;
   sid_period_t period3_q;
   logic hyst3_q;
+  setting_t setting3_q;
+  limits_t limits3_q;
   logic [NUM_LEGS-1:0] pos3_q;
   logic [NUM_LEGS-1:0] neg3_q;
   volt_t high01;
@@ -127,6 +188,8 @@ module sid_pwm_ref
       low3_q <= (low01 < phase2_q[2]) ? low01 : phase2_q[2];
       period3_q <= period2_q;
       hyst3_q <= hyst2_q;
+      setting3_q <= setting2_q;
+      limits3_q <= limits2_q;
       pos3_q <= pos2_q;
       neg3_q <= neg2_q;
     end
@@ -136,6 +199,8 @@ module sid_pwm_ref
   duty_t duty4_q[NUM_LEGS];
   sid_period_t period4_q;
   logic hyst4_q;
+  setting_t setting4_q;
+  limits_t limits4_q;
   logic [NUM_LEGS-1:0] pos4_q;
   logic [NUM_LEGS-1:0] neg4_q;
   duty_t duty[NUM_LEGS];
@@ -179,6 +244,8 @@ module sid_pwm_ref
       duty4_q <= duty;
       period4_q <= period3_q;
       hyst4_q <= hyst3_q;
+      setting4_q <= setting3_q;
+      limits4_q <= limits3_q;
       pos4_q <= pos3_q;
       neg4_q <= neg3_q;
     end else if (lane_busy_q) begin
@@ -196,6 +263,8 @@ module sid_pwm_ref
   logic [PART_W-1:0] part_high5_q;
   sid_period_t period5_q;
   logic hyst5_q;
+  setting_t setting5_q;
+  limits_t limits5_q;
   logic [1:0] sign5_q;
 
   always_ff @(posedge clk_i) begin
@@ -213,6 +282,8 @@ module sid_pwm_ref
       phase5_q <= lane_phase_q;
       period5_q <= period4_q;
       hyst5_q <= hyst4_q;
+      setting5_q <= setting4_q;
+      limits5_q <= limits4_q;
       sign5_q <= {neg4_q[0] && !pos4_q[0], pos4_q[0]};
     end
   end
@@ -223,6 +294,8 @@ module sid_pwm_ref
   logic [PRODUCT_W-1:0] product6_q;
   sid_period_t period6_q;
   logic hyst6_q;
+  setting_t setting6_q;
+  limits_t limits6_q;
   logic [1:0] sign6_q;
 
   always_ff @(posedge clk_i) begin
@@ -239,6 +312,8 @@ module sid_pwm_ref
       phase6_q <= phase5_q;
       period6_q <= period5_q;
       hyst6_q <= hyst5_q;
+      setting6_q <= setting5_q;
+      limits6_q <= limits5_q;
       sign6_q <= sign5_q;
     end
   end
@@ -249,6 +324,8 @@ module sid_pwm_ref
   sid_period_t compare7_q;
   sid_period_t period7_q;
   logic hyst7_q;
+  loaded_t setting7_q;
+  limits_t limits7_q;
   sid_period_t compensated;
 
   always_comb begin
@@ -256,9 +333,9 @@ module sid_pwm_ref
     logic signed [SUM_W-1:0] offset;
     offset = SUM_W'(1 <<< (FRAC - 1));
     if (sign6_q[0]) begin
-      offset = offset + (SUM_W'(amount_i) <<< FRAC);
+      offset = offset + (SUM_W'(setting6_q.amount) <<< FRAC);
     end else if (sign6_q[1]) begin
-      offset = offset - (SUM_W'(amount_i) <<< FRAC);
+      offset = offset - (SUM_W'(setting6_q.amount) <<< FRAC);
     end
     sum = SUM_W'(product6_q) + offset;
     sum = sum >>> FRAC;
@@ -285,26 +362,24 @@ module sid_pwm_ref
       phase7_q <= phase6_q;
       period7_q <= period6_q;
       hyst7_q <= hyst6_q;
+      setting7_q <= '{setting6_q.dead_high, setting6_q.dead_low, setting6_q.min_pulse};
+      limits7_q <= limits6_q;
     end
   end
 
   // minimum pulse at the gate, dead time included
   sid_period_t suppressed;
-  logic [PERIOD_W+1:0] high_width;
-  logic [PERIOD_W+1:0] low_width;
-  logic [PERIOD_W+1:0] high_limit;
-  logic [PERIOD_W+1:0] low_limit;
+  limit_t high_width;
+  limit_t low_width;
 
-  assign high_width = {1'b0, compare7_q, 1'b0};
-  assign low_width  = {1'b0, period7_q - compare7_q, 1'b0};
-  assign high_limit = (PERIOD_W + 2)'(dead_high_i) + (PERIOD_W + 2)'(min_pulse_i);
-  assign low_limit  = (PERIOD_W + 2)'(dead_low_i) + (PERIOD_W + 2)'(min_pulse_i);
+  assign high_width = LIMIT_W'({compare7_q, 1'b0});
+  assign low_width  = LIMIT_W'({period7_q - compare7_q, 1'b0});
 
   always_comb begin
     suppressed = compare7_q;
-    if (compare7_q != '0 && high_width < high_limit) begin
+    if (compare7_q != '0 && high_width < limits7_q.high) begin
       suppressed = '0;
-    end else if (compare7_q < period7_q && low_width < low_limit) begin
+    end else if (compare7_q < period7_q && low_width < limits7_q.low) begin
       suppressed = period7_q;
     end
   end
@@ -314,6 +389,7 @@ module sid_pwm_ref
   sid_period_t shadow_q[NUM_LEGS];
   sid_period_t shadow_period_q;
   logic shadow_hyst_q;
+  loaded_t shadow_setting_q;
   logic ready_toggle_q;
 
   always_ff @(posedge clk_i) begin
@@ -328,8 +404,9 @@ module sid_pwm_ref
         shadow_q[k] <= '0;
       end
       shadow_period_q <= '0;
-      shadow_hyst_q   <= 1'b0;
-      ready_toggle_q  <= 1'b0;
+      shadow_hyst_q <= 1'b0;
+      shadow_setting_q <= '0;
+      ready_toggle_q <= 1'b0;
     end else begin
       if (valid7_q && phase7_q == 2'd2) begin
         ready_toggle_q <= !ready_toggle_q;
@@ -338,6 +415,7 @@ module sid_pwm_ref
         shadow_q[2] <= suppressed;
         shadow_period_q <= period7_q;
         shadow_hyst_q <= hyst7_q;
+        shadow_setting_q <= setting7_q;
       end
     end
   end
@@ -345,6 +423,9 @@ module sid_pwm_ref
   assign compare_o = shadow_q;
   assign period_o = shadow_period_q;
   assign hyst_o = shadow_hyst_q;
+  assign dead_high_o = shadow_setting_q.dead_high;
+  assign dead_low_o = shadow_setting_q.dead_low;
+  assign min_pulse_o = shadow_setting_q.min_pulse;
   assign ready_toggle_o = ready_toggle_q;
 
 endmodule

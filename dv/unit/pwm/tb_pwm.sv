@@ -81,12 +81,22 @@ module tb_pwm;
   int cov_lost;
   int cov_lost_transfer;
   int cov_skipped;
+  int cov_period_wait;
+  int cov_hold;
+  int cov_release;
+
+  typedef struct {
+    int dead_high;
+    int dead_low;
+    int min_pulse;
+  } setting_t;
 
   typedef struct {
     int left;
     int compare[3];
     int period;
     bit hyst;
+    setting_t setting;
   } reference_t;
 
   typedef struct {
@@ -98,8 +108,6 @@ module tb_pwm;
   int m_count[NUM_AXES];
   bit m_rising[NUM_AXES];
   int m_period[NUM_AXES];
-  int m_pend_period[NUM_AXES];
-  bit m_pend[NUM_AXES];
   bit m_running[NUM_AXES];
   bit m_full[NUM_AXES];
   bit m_outstanding[NUM_AXES];
@@ -114,6 +122,14 @@ module tb_pwm;
   int m_shadow[NUM_AXES][3];
   int m_shadow_period[NUM_AXES];
   bit m_shadow_hyst[NUM_AXES];
+  setting_t m_shadow_setting[NUM_AXES];
+  setting_t m_loaded[NUM_AXES];
+  bit m_leave[NUM_AXES];
+  bit m_hold[NUM_AXES][3];
+  int m_dead_high[NUM_AXES][3];
+  int m_dead_low[NUM_AXES][3];
+  int m_dead_high_next[NUM_AXES][3];
+  int m_dead_low_next[NUM_AXES][3];
   int m_target[NUM_AXES][3];
   int m_use[NUM_AXES][3];
   bit m_pending[NUM_AXES][3];
@@ -160,8 +176,15 @@ module tb_pwm;
   endfunction
 
   // compares from v_alpha, v_beta as the specification states them
+  function automatic int pulse_limit(input int dead, input int min_pulse, input int dead_old,
+                                     input int min_old);
+    int across;
+    across = dead_old + 2 * min_pulse - min_old;
+    return (across > dead + min_pulse) ? across : dead + min_pulse;
+  endfunction
+
   task automatic reference_compares(input int n, input int alpha, input int beta, input int period,
-                                    input bit [2:0] pos, input bit [2:0] neg,
+                                    input bit [2:0] pos, input bit [2:0] neg, input setting_t old,
                                     output int compare[3]);
     longint s;
     longint v[3];
@@ -173,6 +196,8 @@ module tb_pwm;
     int dead_high;
     int dead_low;
     int min_pulse;
+    int high_limit;
+    int low_limit;
     dead_high = int'(cfg.cfg[n][W_DEAD][7:0]);
     dead_low = int'(cfg.cfg[n][W_DEAD][15:8]);
     min_pulse = int'(cfg.cfg[n][W_MIN][15:0]);
@@ -187,6 +212,8 @@ module tb_pwm;
       if (v[k] > hi) hi = v[k];
       if (v[k] < lo) lo = v[k];
     end
+    high_limit = pulse_limit(dead_high, min_pulse, old.dead_high, old.min_pulse);
+    low_limit  = pulse_limit(dead_low, min_pulse, old.dead_low, old.min_pulse);
     for (int k = 0; k < 3; k++) begin
       d = (2 * v[k] + 131072 - hi - lo) >>> 1;
       if (d < 0) d = 0;
@@ -200,11 +227,10 @@ module tb_pwm;
       c = c >>> 17;
       if (c < 0) c = 0;
       if (c > longint'(period)) c = longint'(period);
-      if (c > 0 && 2 * c < longint'(dead_high + min_pulse)) begin
+      if (c > 0 && 2 * c < longint'(high_limit)) begin
         cov_suppress_high++;
         c = 0;
-      end else if (c < longint'(period) && 2 * (longint'(period) - c) <
-                   longint'(dead_low + min_pulse)) begin
+      end else if (c < longint'(period) && 2 * (longint'(period) - c) < longint'(low_limit)) begin
         cov_suppress_low++;
         c = longint'(period);
       end
@@ -223,8 +249,6 @@ module tb_pwm;
     m_rising[n] = phase < period;
     m_count[n] = m_rising[n] ? phase : 2 * period - phase;
     m_period[n] = period;
-    m_pend[n] = 0;
-    m_pend_period[n] = 0;
     m_running[n] = 0;
     m_full[n] = 0;
     m_outstanding[n] = 0;
@@ -235,6 +259,9 @@ module tb_pwm;
     m_pipe[n].delete();
     m_shadow_period[n] = 0;
     m_shadow_hyst[n] = 0;
+    m_shadow_setting[n] = '{0, 0, 0};
+    m_loaded[n] = '{0, 0, 0};
+    m_leave[n] = 0;
     m_request[n] = '0;
     m_hyst[n] = 0;
     m_state[n] = '0;
@@ -248,6 +275,11 @@ module tb_pwm;
       m_started[n][k] = 0;
       m_last[n][k] = 0;
       m_run[n][k] = 0;
+      m_hold[n][k] = 0;
+      m_dead_high[n][k] = 0;
+      m_dead_low[n][k] = 0;
+      m_dead_high_next[n][k] = 0;
+      m_dead_low_next[n][k] = 0;
       m_acc[n][k] = 0;
       m_ontime[n][k] = 0;
     end
@@ -275,6 +307,7 @@ module tb_pwm;
     bit rise_mid;
     bit fall_mid;
     bit load_vertex;
+    bit load_now;
     bit transfer;
     bit point;
     int kind;
@@ -343,9 +376,15 @@ module tb_pwm;
       LOAD_BOTH: load_vertex = vertex_next;
       default: load_vertex = 0;
     endcase
-    transfer = (m_full[n] || ready) && !clear && en &&
-        (load_vertex || mode.load_mode == LOAD_IMMEDIATE);
-    if (lost && (m_full[n] || ready) && en && (load_vertex || mode.load_mode == LOAD_IMMEDIATE)) begin
+    // compares for a new P load only at a zero vertex, whatever the load mode
+    if (m_shadow_period[n] != m_period[n]) begin
+      load_now = zero_next && !cfg.restart;
+      if ((m_full[n] || ready) && !clear && en && !load_now) cov_period_wait++;
+    end else begin
+      load_now = load_vertex || mode.load_mode == LOAD_IMMEDIATE;
+    end
+    transfer = (m_full[n] || ready) && !clear && en && load_now;
+    if (lost && (m_full[n] || ready) && en && load_now) begin
       cov_lost_transfer++;
     end
     if (transfer) m_transfers[n]++;
@@ -353,7 +392,6 @@ module tb_pwm;
     // a restart keeps P, also on a vertex
     period_vertex = vertex_next && !cfg.restart;
     if (transfer && period_vertex) period_next = m_shadow_period[n];
-    else if (m_pend[n] && period_vertex) period_next = m_pend_period[n];
     else if (!m_running[n] && zero_next && !cfg.restart) period_next = prm_period(n);
     else period_next = m_period[n];
     if (top_next && !cfg.restart) count_next = period_next;
@@ -406,8 +444,12 @@ module tb_pwm;
         reference_t r;
         bit hyst_law;
         hyst_law = vref.law[n] == LAW_HYST_VAR || vref.law[n] == LAW_HYST_LIM;
+        r.setting.dead_high = int'(cfg.cfg[n][W_DEAD][7:0]);
+        r.setting.dead_low = int'(cfg.cfg[n][W_DEAD][15:8]);
+        r.setting.min_pulse = int'(cfg.cfg[n][W_MIN][15:0]);
         reference_compares(n, int'(vref.v_alpha[n]), int'(vref.v_beta[n]), prm_period(n),
-                           comp.current_pos[n], comp.current_neg[n], r.compare);
+                           comp.current_pos[n], comp.current_neg[n],
+                           m_running[n] ? m_loaded[n] : r.setting, r.compare);
         r.left   = LATENCY;
         r.period = prm_period(n);
         r.hyst   = hyst_law;
@@ -420,30 +462,55 @@ module tb_pwm;
         bit take;
         int compare;
         bit state;
+        bit carrier;
+        bit hold;
+        bit release_now;
         bit start;
         bit started_next;
         int run_next;
+        int dead_high_next;
+        int dead_low_next;
         same = high_state(m_count[n], m_rising[n], m_period[n], m_use[n][k]) ==
             high_state(m_count[n], m_rising[n], m_period[n], m_target[n][k]);
         flip = vertex && m_held[n][k] && extreme(m_use[n][k], m_period[n]) &&
             extreme(m_target[n][k], m_period[n]);
-        take = m_pending[n][k] && (!m_started[n][k] ||
-                                   ((!m_lock[n][k] || vertex) && (same || flip)));
+        hold = m_hold[n][k] || (m_leave[n] && m_started[n][k]);
+        take = m_pending[n][k] && (!m_started[n][k] || m_hyst[n] || m_leave[n] ||
+                                   (!m_hold[n][k] && (!m_lock[n][k] || vertex) && (same || flip)));
         compare = take ? m_target[n][k] : m_use[n][k];
         if (take && m_started[n][k] && !same) cov_flip++;
         if (m_pending[n][k] && !take && m_started[n][k] && m_target[n][k] != m_use[n][k]) begin
           cov_deferred++;
         end
-        state = m_hyst[n] ? m_state[n][k] :
-            high_state(m_count[n], m_rising[n], m_period[n], compare);
+        carrier = high_state(m_count[n], m_rising[n], m_period[n], compare);
+        release_now = (extreme(compare, m_period[n]) && (carrier == m_last[n][k] || vertex)) ||
+            (m_count[n] == compare && m_rising[n] != m_last[n][k]);
+        if (hold && !m_hyst[n]) begin
+          if (release_now) cov_release++;
+          else cov_hold++;
+        end
+        if (m_hyst[n]) state = m_state[n][k];
+        else if (hold && !release_now) state = m_last[n][k];
+        else state = carrier;
         if (m_hyst[n]) start = 1;
-        else if (extreme(compare, m_period[n])) start = vertex;
+        else if (compare == 0) start = m_rising[n] && m_count[n] == 0;
+        else if (compare >= m_period[n]) start = !m_rising[n] && m_count[n] == m_period[n];
         else start = !m_rising[n] && m_count[n] == compare;
         started_next = m_running[n] && (m_started[n][k] || start);
         run_next = (state != m_last[n][k]) ? 0 : (m_run[n][k] == 255) ? 255 : m_run[n][k] + 1;
-        request_next[2*k] = started_next && state && run_next >= dead_high;
-        request_next[2*k+1] = started_next && !state && run_next >= dead_low;
+        if (take) begin
+          m_dead_high_next[n][k] = m_loaded[n].dead_high;
+          m_dead_low_next[n][k]  = m_loaded[n].dead_low;
+        end
+        dead_high_next = (state != m_last[n][k]) ? m_dead_high_next[n][k] : m_dead_high[n][k];
+        dead_low_next = (state != m_last[n][k]) ? m_dead_low_next[n][k] : m_dead_low[n][k];
+        request_next[2*k] = started_next && state &&
+            (m_request[n][2*k] || run_next >= dead_high_next);
+        request_next[2*k+1] = started_next && !state &&
+            (m_request[n][2*k+1] || run_next >= dead_low_next);
 
+        if (cfg.restart && !m_hyst[n]) m_hold[n][k] = m_started[n][k];
+        else m_hold[n][k] = started_next && hold && !release_now && !m_hyst[n];
         if (transfer) begin
           m_target[n][k]  = m_shadow[n][k];
           m_pending[n][k] = 1;
@@ -458,6 +525,8 @@ module tb_pwm;
         m_started[n][k] = started_next;
         m_last[n][k] = state;
         m_run[n][k] = run_next;
+        m_dead_high[n][k] = dead_high_next;
+        m_dead_low[n][k] = dead_low_next;
 
         if (sample_now) begin
           m_ontime[n][k] = m_acc[n][k];
@@ -468,7 +537,11 @@ module tb_pwm;
       end
       m_request[n] = request_next;
       e_ontime_valid[n] = sample_now;
-      if (transfer) m_hyst[n] = m_shadow_hyst[n];
+      m_leave[n] = transfer && m_hyst[n] && !m_shadow_hyst[n];
+      if (transfer) begin
+        m_hyst[n]   = m_shadow_hyst[n];
+        m_loaded[n] = m_shadow_setting[n];
+      end
       if (sw.valid[n]) m_state[n] = sw.state[n];
 
       for (int i = 0; i < m_pipe[n].size(); i++) m_pipe[n][i].left--;
@@ -476,6 +549,7 @@ module tb_pwm;
         m_shadow[n] = m_pipe[n][0].compare;
         m_shadow_period[n] = m_pipe[n][0].period;
         m_shadow_hyst[n] = m_pipe[n][0].hyst;
+        m_shadow_setting[n] = m_pipe[n][0].setting;
         void'(m_pipe[n].pop_front());
         e_ready[n] = 1;
       end
@@ -488,13 +562,6 @@ module tb_pwm;
     else if (ready) m_full[n] = 1;
     if (job) m_outstanding[n] = 1;
     else if (ready || !enable || pm.parked || trip.released[n]) m_outstanding[n] = 0;
-
-    if (transfer && !period_vertex) begin
-      m_pend_period[n] = m_shadow_period[n];
-      m_pend[n] = 1;
-    end else if (period_vertex) begin
-      m_pend[n] = 0;
-    end
 
     m_count[n] = count_next;
     m_rising[n] = rising_next;
@@ -597,6 +664,16 @@ module tb_pwm;
   // pulse and edge monitors on the requests
 
   bit pulse_check;
+  int pulse_floor[NUM_AXES];
+  int gap_floor_high[NUM_AXES];
+  int gap_floor_low[NUM_AXES];
+  int gap_checks;
+  int near_min_pulses;
+  longint settings_changed[NUM_AXES];
+  int min_before[NUM_AXES];
+  int dead_high_before[NUM_AXES];
+  int dead_low_before[NUM_AXES];
+  longint off_since[NUM_AXES][6];
   longint running_cycles;
   longint loads;
   longint pulse_quiet_until;
@@ -609,20 +686,36 @@ module tb_pwm;
     if (!rst_n) begin
       for (int n = 0; n < NUM_AXES; n++) begin
         last_request[n] = '0;
-        for (int g = 0; g < 6; g++) last_edge[n][g] = -1;
+        for (int g = 0; g < 6; g++) begin
+          last_edge[n][g] = -1;
+          off_since[n][g] = cycle;
+        end
       end
     end else begin
       for (int n = 0; n < NUM_AXES; n++) begin
         int min_pulse;
-        min_pulse = int'(cfg.cfg[n][W_MIN][15:0]);
+        int dead[2];
+        min_pulse = pulse_floor[n];
+        dead[0]   = gap_floor_high[n];
+        dead[1]   = gap_floor_low[n];
         for (int g = 0; g < 6; g++) begin
           bit now;
           now = gate.request[n][g];
+          // every turn-on follows the other gate of its leg by the dead time
+          if (now && !last_request[n][g] && pulse_check) begin
+            gap_checks++;
+            if (cycle - off_since[n][g^1] < dead[g%2]) begin
+              mismatch(n, $sformatf("dead time before gate %0d", g), cycle - off_since[n][g^1],
+                       dead[g%2]);
+            end
+          end
+          if (!now && last_request[n][g]) off_since[n][g] = cycle;
           if (now != last_request[n][g]) begin
             // a pulse that ends while the axis runs must be as wide as the minimum
             if (pulse_check && cycle > pulse_quiet_until && !now && gate.running[n] &&
                 last_edge[n][g] >= 0) begin
               pulse_checks++;
+              if (cycle - last_edge[n][g] < min_pulse + 8) near_min_pulses++;
               if (cycle - last_edge[n][g] < min_pulse) begin
                 mismatch(n, $sformatf("pulse width of gate %0d", g), cycle - last_edge[n][g],
                          min_pulse);
@@ -639,6 +732,44 @@ module tb_pwm;
     end
   end
 
+  // Around a change of the settings a pulse may be formed under the old and the new values, so
+  // it is held to the smaller of the two for a few carrier periods.
+  always @(negedge clk) begin
+    for (int n = 0; n < NUM_AXES; n++) begin
+      int min_now;
+      int high_now;
+      int low_now;
+      min_now  = int'(cfg.cfg[n][W_MIN][15:0]);
+      high_now = int'(cfg.cfg[n][W_DEAD][7:0]);
+      low_now  = int'(cfg.cfg[n][W_DEAD][15:8]);
+      if (!rst_n) begin
+        settings_changed[n] = -1_000_000;
+        min_before[n] = min_now;
+        dead_high_before[n] = high_now;
+        dead_low_before[n] = low_now;
+      end
+      if (cycle - settings_changed[n] < 6 * longint'(m_period[n]) + 400) begin
+        pulse_floor[n] = (min_before[n] < min_now) ? min_before[n] : min_now;
+        gap_floor_high[n] = (dead_high_before[n] < high_now) ? dead_high_before[n] : high_now;
+        gap_floor_low[n] = (dead_low_before[n] < low_now) ? dead_low_before[n] : low_now;
+      end else begin
+        pulse_floor[n] = min_now;
+        gap_floor_high[n] = high_now;
+        gap_floor_low[n] = low_now;
+      end
+    end
+  end
+
+  task automatic change_settings(input int n, input int dead_high, input int dead_low,
+                                 input int min_pulse);
+    min_before[n] = pulse_floor[n];
+    dead_high_before[n] = gap_floor_high[n];
+    dead_low_before[n] = gap_floor_low[n];
+    settings_changed[n] = cycle;
+    cfg.cfg[n][W_DEAD] = sid_word_t'({dead_low[7:0], dead_high[7:0]});
+    cfg.cfg[n][W_MIN] = sid_word_t'(min_pulse);
+  endtask
+
   // scheduler and datapath stand-in: a vref some cycles after each job event
 
   int lat_min;
@@ -652,6 +783,9 @@ module tb_pwm;
   bit force_vref[NUM_AXES];
   int lock_rate;
   bit lock_at_load[NUM_AXES];
+  bit fixed_ref;
+  int fixed_alpha;
+  int fixed_jitter;
 
   function automatic int random_range(input int low, input int high);
     return low + int'($urandom_range(high - low));
@@ -705,8 +839,13 @@ module tb_pwm;
           vref.law[n] <= hyst_law ? LAW_HYST_VAR : (($urandom_range(
               1
           ) == 0) ? LAW_PI : LAW_DEADBEAT);
-          vref.v_alpha[n] <= sid_q15_t'(random_range(-amplitude, amplitude));
-          vref.v_beta[n] <= sid_q15_t'(random_range(-amplitude, amplitude));
+          if (fixed_ref) begin
+            vref.v_alpha[n] <= sid_q15_t'(fixed_alpha + random_range(-fixed_jitter, fixed_jitter));
+            vref.v_beta[n]  <= '0;
+          end else begin
+            vref.v_alpha[n] <= sid_q15_t'(random_range(-amplitude, amplitude));
+            vref.v_beta[n]  <= sid_q15_t'(random_range(-amplitude, amplitude));
+          end
           vref_due[n]  = -1;
           last_vref[n] = cycle;
         end
@@ -754,8 +893,7 @@ module tb_pwm;
   task automatic set_axis(input int n, input int period, input int dead_high, input int dead_low,
                           input int min_pulse, input int delay);
     cfg.prm[n][PRM_PERIOD] = sid_word_t'(period);
-    cfg.cfg[n][W_DEAD] = sid_word_t'({dead_low[7:0], dead_high[7:0]});
-    cfg.cfg[n][W_MIN] = sid_word_t'(min_pulse);
+    change_settings(n, dead_high, dead_low, min_pulse);
     cfg.cfg[n][W_EVENT] = sid_word_t'(delay);
   endtask
 
@@ -869,6 +1007,47 @@ module tb_pwm;
     step(count);
   endtask
 
+  // alpha that puts phases b and c at a compare c, phase a at P - c
+  function automatic int alpha_for_compare(input int compare, input int period);
+    longint duty;
+    duty = (longint'(compare) * 131072) / period;
+    return int'((131072 - 2 * duty) / 6);
+  endfunction
+
+  // one setting changed on every axis while the modulator runs; the monitors check every pulse
+  task automatic change_while_running(input int what, input bit near_min);
+    int period;
+    int dead_high;
+    int dead_low;
+    int min_pulse;
+    period = random_range(300, 600);
+    dead_high = random_range(5, 40);
+    dead_low = random_range(5, 40);
+    min_pulse = random_range(10, 60);
+    unique case (what)
+      0:
+      period = (random_range(0, 1) == 1) ? period + random_range(1, 60) :
+          period - random_range(1, 60);
+      1: dead_high = random_range(0, 80);
+      2: dead_low = random_range(0, 80);
+      3: min_pulse = random_range(0, 120);
+      default: ;
+    endcase
+    if (near_min) begin
+      int dead_max;
+      dead_max = (dead_high > dead_low) ? dead_high : dead_low;
+      fixed_alpha = alpha_for_compare((dead_max + min_pulse) / 2, period);
+    end
+    if (what == 4) begin
+      pulse_restart();
+    end else begin
+      for (int n = 0; n < NUM_AXES; n++) begin
+        cfg.prm[n][PRM_PERIOD] = sid_word_t'(period);
+        change_settings(n, dead_high, dead_low, min_pulse);
+      end
+    end
+  endtask
+
   initial begin
     longint watchdog;
     errors = 0;
@@ -885,6 +1064,14 @@ module tb_pwm;
     cov_lost_transfer = 0;
     cov_skipped = 0;
     lock_rate = 0;
+    fixed_ref = 0;
+    fixed_alpha = 0;
+    fixed_jitter = 0;
+    gap_checks = 0;
+    near_min_pulses = 0;
+    cov_period_wait = 0;
+    cov_hold = 0;
+    cov_release = 0;
     checks = 0;
     pulse_checks = 0;
     report_limit = 20;
@@ -1065,6 +1252,40 @@ module tb_pwm;
       run_random(random_range(100, 500));
     end
 
+    // PERIOD, dead times, minimum pulse and a restart changed while running at 0% and 100% duty
+    // and near the minimum pulse
+    $display("cycle %0d: settings changed at 0%%, 100%% and near the minimum pulse", cycle);
+    pause_bfm();
+    for (int n = 0; n < NUM_AXES; n++) begin
+      cfg.cfg[n][W_COMP]  = '0;
+      comp.current_pos[n] = '0;
+      comp.current_neg[n] = '0;
+    end
+    all_axes(400, 12, 16, 30, 0, SMP_BOTH, LOAD_BOTH, 0);
+    step(4000);
+    fixed_ref = 1;
+    lat_min   = 10;
+    lat_max   = 200;
+    for (int near_min = 0; near_min < 2; near_min++) begin
+      fixed_alpha  = near_min ? alpha_for_compare(23, 400) : 32767;
+      fixed_jitter = near_min ? 900 : 0;
+      for (int what = 0; what < 5; what++) begin
+        for (int load = 0; load < 4; load++) begin
+          for (int n = 0; n < NUM_AXES; n++) begin
+            set_mode(n, (load % 2 == 0) ? SMP_BOTH : SMP_QUAD, sid_load_mode_e'(load), 0);
+          end
+          for (int i = 0; i < 4; i++) begin
+            step(random_range(1500, 4000));
+            change_while_running(what, near_min == 1);
+          end
+          step(3000);
+        end
+      end
+    end
+    fixed_ref = 0;
+    lat_min   = 20;
+    lat_max   = 120;
+
     // hysteresis law, skipped jobs, loss of lock, disable, park and release
     $display("cycle %0d: hysteresis law, skipped jobs, loss of lock, disable, park and release",
              cycle);
@@ -1127,13 +1348,17 @@ module tb_pwm;
              cov_comp_pos, cov_comp_neg, cov_comp_none, cov_deferred, cov_flip);
     $display("lock losses: %0d while running, %0d against a transfer; %0d skipped job events",
              cov_lost, cov_lost_transfer, cov_skipped);
+    $display("new periods waiting %0d cycles; holds %0d cycles, %0d releases; %0d dead-time gaps",
+             cov_period_wait, cov_hold, cov_release, gap_checks);
+    $display("%0d pulses within 8 cycles of the minimum", near_min_pulses);
     if (cov_zero == 0 || cov_full == 0 || cov_suppress_high == 0 || cov_suppress_low == 0 ||
         cov_comp_pos == 0 || cov_comp_neg == 0 || cov_comp_none == 0 || cov_deferred == 0 ||
-        cov_flip == 0 || cov_lost == 0 || cov_lost_transfer == 0 || cov_skipped == 0) begin
+        cov_flip == 0 || cov_lost == 0 || cov_lost_transfer == 0 || cov_skipped == 0 ||
+        cov_period_wait == 0 || cov_hold == 0 || cov_release == 0 || near_min_pulses < 100) begin
       errors++;
       $display("a case of the test plan was not reached");
     end
-    if (errors == 0 && checks > 100000 && pulse_checks > 1000) begin
+    if (errors == 0 && checks > 100000 && pulse_checks > 1000 && gap_checks > 1000) begin
       $display("TEST PASSED tb_pwm (%0d checks, %0d pulses)", checks, pulse_checks);
     end else begin
       $display("running %0d cycles, %0d loads", running_cycles, loads);

@@ -1,0 +1,2 @@
+rtl/hyst/sid_hyst_limit.sv
+rtl/hyst/sid_hyst.sv

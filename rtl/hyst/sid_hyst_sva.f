@@ -1,0 +1,2 @@
+rtl/hyst/sid_hyst_checker.sv
+rtl/hyst/sid_hyst_bind.sv
