@@ -6,7 +6,8 @@ module sid_cordic_formal
     input logic en_cordic,
     input logic req_valid,
     input logic [AXIS_W-1:0] req_axis,
-    input sid_pair_e req_pair
+    input sid_pair_e req_pair,
+    input logic [EVENT_TAG_W-1:0] req_tag
 );
 
   localparam int DEPTH = 8;
@@ -20,6 +21,7 @@ module sid_cordic_formal
   typedef struct packed {
     logic [AXIS_W-1:0] axis;
     sid_pair_e pair;
+    logic [EVENT_TAG_W-1:0] event_tag;
   } tag_t;
 
   // unit under proof
@@ -31,6 +33,7 @@ module sid_cordic_formal
     angle.req_valid = req_valid;
     angle.req_axis = req_axis;
     angle.req_pair = req_pair;
+    angle.req_tag = req_tag;
     angle.req_angle = '0;
   end
 
@@ -81,7 +84,7 @@ module sid_cordic_formal
       model_count_q <= '0;
     end else begin
       if (accept) begin
-        model_q[model_write_q] <= '{axis: req_axis, pair: req_pair};
+        model_q[model_write_q] <= '{axis: req_axis, pair: req_pair, event_tag: req_tag};
         model_write_q <= model_write_q + 1'b1;
       end
       if (angle.res_valid) begin
@@ -118,7 +121,8 @@ module sid_cordic_formal
   assert property (@(posedge clk_i) !checking || !angle.res_valid || (model_count_q != '0));
   assert property (@(posedge clk_i)
       !checking || !angle.res_valid ||
-      ((angle.res_axis == model_head.axis) && (angle.res_pair == model_head.pair)));
+      ((angle.res_axis == model_head.axis) && (angle.res_pair == model_head.pair) &&
+       (angle.res_tag == model_head.event_tag)));
 
   // Each held request sits at its place in the reference queue, oldest first: result register,
   // correction, core, then the queue from its read pointer. These make the order proof inductive.
@@ -132,11 +136,23 @@ module sid_cordic_formal
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
-      queue_tags[i] = '{axis: u_cordic.queue_q[i].axis, pair: u_cordic.queue_q[i].pair};
+      queue_tags[i] = '{
+          axis: u_cordic.queue_q[i].axis,
+          pair: u_cordic.queue_q[i].pair,
+          event_tag: u_cordic.queue_q[i].event_tag
+      };
     end
-    result_tag = '{axis: u_cordic.res_axis_q, pair: u_cordic.res_pair_q};
-    corr_tag = '{axis: u_cordic.corr_tag_q.axis, pair: u_cordic.corr_tag_q.pair};
-    core_tag = '{axis: u_cordic.core_tag_q.axis, pair: u_cordic.core_tag_q.pair};
+    result_tag = '{axis: u_cordic.res_axis_q, pair: u_cordic.res_pair_q, event_tag: u_cordic.res_tag_q};
+    corr_tag = '{
+        axis: u_cordic.corr_tag_q.axis,
+        pair: u_cordic.corr_tag_q.pair,
+        event_tag: u_cordic.corr_tag_q.event_tag
+    };
+    core_tag = '{
+        axis: u_cordic.core_tag_q.axis,
+        pair: u_cordic.core_tag_q.pair,
+        event_tag: u_cordic.core_tag_q.event_tag
+    };
     corr_place = model_read_q + MODEL_PTR_W'(u_cordic.res_valid_q);
     core_place = corr_place + MODEL_PTR_W'(u_cordic.corr_valid_q);
     queue_place = core_place + MODEL_PTR_W'(u_cordic.core_busy_q);

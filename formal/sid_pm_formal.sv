@@ -50,12 +50,14 @@ module sid_pm_formal
   logic core_run_q;
   logic dp_want_q;
   logic cordic_want_q;
+  logic cap_want_q;
 
   always_ff @(posedge clk_i) begin
     initialized <= 1'b1;
     core_run_q <= rst_ni && presetn_i;
     dp_want_q <= dp_request || dp_busy;
     cordic_want_q <= req_valid || cordic_busy;
+    cap_want_q <= cap_busy && !pm.parked;
   end
 
   // every enable high while either reset is asserted
@@ -64,8 +66,9 @@ module sid_pm_formal
   assert property (@(posedge clk_i) (rst_ni && presetn_i) || (&pm.en_axis));
   assert property (@(posedge clk_i) (rst_ni && presetn_i) || pm.en_cap);
 
-  // datapath and cordic enables follow their requests one cycle later
+  // datapath, cordic and capture enables follow their requests one cycle later
   assert property (@(posedge clk_i) !initialized || !core_run_q || !dp_want_q || pm.en_dp);
   assert property (@(posedge clk_i) !initialized || !core_run_q || !cordic_want_q || pm.en_cordic);
+  assert property (@(posedge clk_i) !initialized || !cap_want_q || pm.en_cap);
 
 endmodule

@@ -26,6 +26,9 @@ module sid_sched_formal
     input logic res_valid,
     input logic [AXIS_W-1:0] res_axis,
     input sid_pair_e res_pair,
+    input logic [EVENT_TAG_W-1:0] res_tag,
+    input logic [NUM_AXES-1:0] compares_ready,
+    input logic [NUM_AXES-1:0] vref_valid,
     input logic job_busy,
     input logic job_done,
     input logic [NUM_AXES-1:0] tripped,
@@ -72,11 +75,13 @@ module sid_sched_formal
     events.job_event = job_event;
     events.sample_event = '0;
     events.load_point = '0;
-    events.compares_ready = '0;
+    events.compares_ready = compares_ready;
+    vref.valid = vref_valid;
     sample.valid = sample_valid;
     angle.res_valid = res_valid;
     angle.res_axis = res_axis;
     angle.res_pair = res_pair;
+    angle.res_tag = res_tag;
     angle.res_sin = '0;
     angle.res_cos = '0;
     job.busy = job_busy;
@@ -330,6 +335,62 @@ module sid_sched_formal
         !checking || !(trigger_q[n] && outstanding[n] && !issued[n] && !skipped[n]) || overrun[n]);
     `SID_PROVEN(!checking || (outstanding[n] == slot_trig_q[n]));
     `SID_PROVEN(!checking || !issued[n] || !samples_bad_q[n]);
+  end
+
+  // Pairs of each axis's latest event, by the event tag that the angle unit counts. A slot holds a
+  // pair only when one with its event's tag has come, so every issued job has both of its own.
+  logic [NUM_AXES-1:0][EVENT_TAG_W-1:0] tag_next;
+  logic [NUM_AXES-1:0][EVENT_TAG_W-1:0] event_tag;
+  logic [NUM_AXES-1:0][EVENT_TAG_W-1:0] unit_tag_next;
+  logic [NUM_AXES-1:0][EVENT_TAG_W-1:0] unit_event_tag;
+  logic [NUM_AXES-1:0] park_seen;
+  logic [NUM_AXES-1:0] out_seen;
+  logic [NUM_AXES-1:0] pairs_q;
+  logic [NUM_AXES-1:0] coef_valid_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int n = 0; n < NUM_AXES; n++) begin
+        tag_next[n]  <= '0;
+        event_tag[n] <= '0;
+      end
+      park_seen <= '0;
+      out_seen  <= '0;
+    end else begin
+      for (int n = 0; n < NUM_AXES; n++) begin
+        if (job_event[n]) begin
+          tag_next[n]  <= tag_next[n] + 1'b1;
+          event_tag[n] <= tag_next[n];
+          park_seen[n] <= 1'b0;
+          out_seen[n]  <= 1'b0;
+        end else if (res_valid && (res_axis == AXIS_W'(unsigned'(n))) &&
+                     (res_tag == event_tag[n])) begin
+          if (res_pair == PAIR_PARK) begin
+            park_seen[n] <= 1'b1;
+          end else begin
+            out_seen[n] <= 1'b1;
+          end
+        end
+      end
+    end
+    pairs_q <= park_seen & out_seen;
+    coef_valid_q <= cfg.coef_valid;
+  end
+
+  always_comb begin
+    for (int n = 0; n < NUM_AXES; n++) begin
+      unit_tag_next[n]  = u_sched.tag_count_q[n];
+      unit_event_tag[n] = u_sched.event_tag_q[n];
+    end
+  end
+
+  for (genvar n = 0; n < NUM_AXES; n++) begin : g_tag
+    `SID_PROVEN(!checking || (event_tag[n] == unit_event_tag[n]));
+    `SID_PROVEN(!checking || (tag_next[n] == unit_tag_next[n]));
+    `SID_PROVEN(!checking || !(u_sched.slot_trig[n] && u_sched.slot_park[n]) || park_seen[n]);
+    `SID_PROVEN(!checking || !(u_sched.slot_trig[n] && u_sched.slot_out[n]) || out_seen[n]);
+    `SID_PROVEN(!checking || !issued[n] || pairs_q[n]);
+    `SID_PROVEN(!checking || !issued[n] || coef_valid_q[n]);
   end
 
   // earliest deadline first, by slack, among the slots that may be picked

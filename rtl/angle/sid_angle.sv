@@ -251,6 +251,7 @@ module sid_angle
       .req_ready_i(angle.req_ready),
       .req_axis_o(angle.req_axis),
       .req_pair_o(angle.req_pair),
+      .req_tag_o(angle.req_tag),
       .req_angle_o(angle.req_angle)
   );
 

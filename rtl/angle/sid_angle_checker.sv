@@ -7,6 +7,7 @@ module sid_angle_checker
     input logic req_ready,
     input logic [AXIS_W-1:0] req_axis,
     input sid_pair_e req_pair,
+    input logic [EVENT_TAG_W-1:0] req_tag,
     input sid_angle_t req_angle,
     input logic div_start,
     input logic div_busy,
@@ -24,6 +25,8 @@ module sid_angle_checker
       req_axis
   ) && $stable(
       req_pair
+  ) && $stable(
+      req_tag
   ) && $stable(
       req_angle
   ))

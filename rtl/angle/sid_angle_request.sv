@@ -19,6 +19,7 @@ module sid_angle_request
     input logic req_ready_i,
     output logic [AXIS_W-1:0] req_axis_o,
     output sid_pair_e req_pair_o,
+    output logic [EVENT_TAG_W-1:0] req_tag_o,
     output sid_angle_t req_angle_o
 );
 
@@ -31,6 +32,27 @@ module sid_angle_request
     KIND_VERTEX = 1'b0,
     KIND_OUT = 1'b1
   } kind_e;
+
+  // Event tags. Each job event of an axis takes the next tag, modulo 4, and both requests of the
+  // event carry it. The scheduler counts the same events, so it can tell a stale pair.
+  logic [EVENT_TAG_W-1:0] tag_count_q[NUM_AXES];
+  logic [EVENT_TAG_W-1:0] event_tag_q[NUM_AXES];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int n = 0; n < NUM_AXES; n++) begin
+        tag_count_q[n] <= '0;
+        event_tag_q[n] <= '0;
+      end
+    end else begin
+      for (int n = 0; n < NUM_AXES; n++) begin
+        if (job_event_i[n]) begin
+          tag_count_q[n] <= tag_count_q[n] + 1'b1;
+          event_tag_q[n] <= tag_count_q[n];
+        end
+      end
+    end
+  end
 
   // snapshots at the events
   sid_angle_t vertex_theta_q[NUM_AXES];
@@ -69,6 +91,7 @@ module sid_angle_request
   logic write_valid;
   logic [AXIS_W-1:0] write_axis;
   kind_e write_kind;
+  logic [EVENT_TAG_W-1:0] write_tag;
   sid_angle_t write_angle;
 
   always_ff @(posedge clk_i) begin
@@ -125,6 +148,9 @@ module sid_angle_request
   kind_e stage0_kind_q;
   kind_e stage1_kind_q;
   kind_e stage2_kind_q;
+  logic [EVENT_TAG_W-1:0] stage0_tag_q;
+  logic [EVENT_TAG_W-1:0] stage1_tag_q;
+  logic [EVENT_TAG_W-1:0] stage2_tag_q;
   sid_angle_t stage0_theta_q;
   sid_angle_t stage1_theta_q;
   sid_omega_t stage0_omega_q;
@@ -191,6 +217,7 @@ module sid_angle_request
     if (issue) begin
       stage0_axis_q <= issue_axis;
       stage0_kind_q <= issue_kind;
+      stage0_tag_q  <= event_tag_q[issue_axis];
       if (issue_kind == KIND_VERTEX) begin
         stage0_theta_q  <= vertex_theta_q[issue_axis];
         stage0_omega_q  <= vertex_omega_q[issue_axis];
@@ -203,22 +230,26 @@ module sid_angle_request
     end
     stage1_axis_q <= stage0_axis_q;
     stage1_kind_q <= stage0_kind_q;
+    stage1_tag_q <= stage0_tag_q;
     stage1_theta_q <= stage0_theta_q;
     product_sum_q <= product_sum;
     product_carry_q <= product_carry;
     stage2_axis_q <= stage1_axis_q;
     stage2_kind_q <= stage1_kind_q;
+    stage2_tag_q <= stage1_tag_q;
     result_q <= total[SUM_W-1:8];
   end
 
   assign write_valid = stage2_valid_q;
   assign write_axis  = stage2_axis_q;
   assign write_kind  = stage2_kind_q;
+  assign write_tag   = stage2_tag_q;
   assign write_angle = result_q;
 
   // angles in hand and requests waiting
   sid_angle_t vertex_angle_q[NUM_AXES];
   sid_angle_t out_angle_q[NUM_AXES];
+  logic [EVENT_TAG_W-1:0] out_tag_q[NUM_AXES];
   logic [NUM_AXES-1:0] park_pending_q;
   logic [NUM_AXES-1:0] out_pending_q;
   logic [SLOTS-1:0] candidate;
@@ -256,6 +287,7 @@ module sid_angle_request
         vertex_angle_q[write_axis] <= write_angle;
       end else begin
         out_angle_q[write_axis] <= write_angle;
+        out_tag_q[write_axis]   <= write_tag;
       end
     end
   end
@@ -287,6 +319,7 @@ module sid_angle_request
   logic req_valid_q;
   logic [AXIS_W-1:0] req_axis_q;
   sid_pair_e req_pair_q;
+  logic [EVENT_TAG_W-1:0] req_tag_q;
   sid_angle_t req_angle_q;
 
   always_ff @(posedge clk_i) begin
@@ -303,12 +336,14 @@ module sid_angle_request
       req_pair_q <= select_pair;
       req_angle_q <= (select_pair == PAIR_PARK) ? vertex_angle_q[select_axis] :
           out_angle_q[select_axis];
+      req_tag_q <= (select_pair == PAIR_PARK) ? event_tag_q[select_axis] : out_tag_q[select_axis];
     end
   end
 
   assign req_valid_o = req_valid_q;
   assign req_axis_o  = req_axis_q;
   assign req_pair_o  = req_pair_q;
+  assign req_tag_o   = req_tag_q;
   assign req_angle_o = req_angle_q;
 
 endmodule

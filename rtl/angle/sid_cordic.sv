@@ -25,12 +25,14 @@ module sid_cordic
   typedef struct packed {
     logic [AXIS_W-1:0] axis;
     sid_pair_e pair;
+    logic [EVENT_TAG_W-1:0] event_tag;
     sid_angle_t angle;
   } request_t;
 
   typedef struct packed {
     logic [AXIS_W-1:0] axis;
     sid_pair_e pair;
+    logic [EVENT_TAG_W-1:0] event_tag;
     logic [1:0] quadrant;
   } tag_t;
 
@@ -128,6 +130,7 @@ module sid_cordic
       queue_q[write_ptr_q] <= '{
           axis: angle.req_axis,
           pair: angle.req_pair,
+          event_tag: angle.req_tag,
           angle: angle.req_angle
       };
     end
@@ -225,7 +228,12 @@ module sid_cordic
       y_q <= '0;
       z_q <= head_residual;
       arctangent_q <= arctangent('0);
-      core_tag_q <= '{axis: head.axis, pair: head.pair, quadrant: head_quadrant};
+      core_tag_q <= '{
+          axis: head.axis,
+          pair: head.pair,
+          event_tag: head.event_tag,
+          quadrant: head_quadrant
+      };
     end else if (core_busy_q) begin
       x_q <= x_next;
       y_q <= y_next;
@@ -309,6 +317,7 @@ module sid_cordic
   logic res_valid_q;
   logic [AXIS_W-1:0] res_axis_q;
   sid_pair_e res_pair_q;
+  logic [EVENT_TAG_W-1:0] res_tag_q;
   sid_trig_t res_sin_q;
   sid_trig_t res_cos_q;
   logic signed [VEC_W-1:0] sin_folded;
@@ -352,6 +361,7 @@ module sid_cordic
     if (corr_last) begin
       res_axis_q <= corr_tag_q.axis;
       res_pair_q <= corr_tag_q.pair;
+      res_tag_q  <= corr_tag_q.event_tag;
       res_sin_q  <= sin_round;
       res_cos_q  <= cos_round;
     end
@@ -360,6 +370,7 @@ module sid_cordic
   assign angle.res_valid = res_valid_q;
   assign angle.res_axis  = res_axis_q;
   assign angle.res_pair  = res_pair_q;
+  assign angle.res_tag   = res_tag_q;
   assign angle.res_sin   = res_sin_q;
   assign angle.res_cos   = res_cos_q;
 

@@ -11,9 +11,11 @@ module sid_cordic_checker
     input logic req_ready,
     input logic [AXIS_W-1:0] req_axis,
     input sid_pair_e req_pair,
+    input logic [EVENT_TAG_W-1:0] req_tag,
     input logic res_valid,
     input logic [AXIS_W-1:0] res_axis,
     input sid_pair_e res_pair,
+    input logic [EVENT_TAG_W-1:0] res_tag,
     input logic [$clog2(DEPTH):0] count,
     input logic pop,
     input logic core_busy,
@@ -24,6 +26,7 @@ module sid_cordic_checker
   typedef struct packed {
     logic [AXIS_W-1:0] axis;
     sid_pair_e pair;
+    logic [EVENT_TAG_W-1:0] event_tag;
   } tag_t;
 
   // queue bounds
@@ -97,7 +100,7 @@ module sid_cordic_checker
       order_q.delete();
     end else begin
       if (req_valid && req_ready) begin
-        order_q.push_back('{axis: req_axis, pair: req_pair});
+        order_q.push_back('{axis: req_axis, pair: req_pair, event_tag: req_tag});
       end
       if (res_valid) begin
         if (order_q.size() == 0) begin
@@ -105,8 +108,9 @@ module sid_cordic_checker
         end else begin
           tag_t expected;
           expected = order_q.pop_front();
-          assert (expected.axis == res_axis && expected.pair == res_pair)
-          else $error("result out of arrival order");
+          assert (expected.axis == res_axis && expected.pair == res_pair &&
+                  expected.event_tag == res_tag)
+          else $error("result out of arrival order or with another tag");
         end
       end
     end

@@ -5,23 +5,28 @@ interface sid_angle_if;
   logic req_ready;
   logic [AXIS_W-1:0] req_axis;
   sid_pair_e req_pair;
+  logic [EVENT_TAG_W-1:0] req_tag;
   sid_angle_t req_angle;
 
   logic res_valid;
   logic [AXIS_W-1:0] res_axis;
   sid_pair_e res_pair;
+  logic [EVENT_TAG_W-1:0] res_tag;
   sid_trig_t res_sin;
   sid_trig_t res_cos;
 
   sid_omega_t omega[NUM_AXES];
   sid_angle_t theta[NUM_AXES];
 
-  modport angle(output req_valid, req_axis, req_pair, req_angle, omega, theta, input req_ready);
-  modport cordic(
-      input req_valid, req_axis, req_pair, req_angle,
-      output req_ready, res_valid, res_axis, res_pair, res_sin, res_cos
+  modport angle(
+      output req_valid, req_axis, req_pair, req_tag, req_angle, omega, theta,
+      input req_ready
   );
-  modport sched(input res_valid, res_axis, res_pair, res_sin, res_cos, omega);
+  modport cordic(
+      input req_valid, req_axis, req_pair, req_tag, req_angle,
+      output req_ready, res_valid, res_axis, res_pair, res_tag, res_sin, res_cos
+  );
+  modport sched(input res_valid, res_axis, res_pair, res_tag, res_sin, res_cos, omega);
   modport pm(input req_valid);
 
 endinterface

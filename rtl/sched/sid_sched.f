@@ -1,1 +1,2 @@
+rtl/sched/sid_sched_track.sv
 rtl/sched/sid_sched.sv

@@ -15,9 +15,10 @@ module sid_sched
 );
 
   localparam int COUNT_W = 16;
-  localparam int CHUNK_W = 4;
   localparam int LIMIT_W = 8;
   localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
+  localparam int PREP_COUNT_W = PREP_CHUNK_W + 1;
+  localparam logic [PREP_COUNT_W-1:0] PREP_TOTAL = PREP_COUNT_W'(PREP_CHUNKS);
 
   localparam int ST_JOBS = 0;
   localparam int ST_OVERRUN = 1;
@@ -30,7 +31,7 @@ module sid_sched
     logic [14:0] reserved;
     logic stats_clear;
     logic [CH_PER_AXIS-1:0] ch_ignore;
-    logic [CHUNK_W-1:0] prep_chunks;
+    logic [3:0] reserved_prep;
     logic [LIMIT_W-1:0] missed_limit;
   } sched_ctrl_t;
 
@@ -67,6 +68,8 @@ module sid_sched
   logic [NUM_AXES-1:0] slot_out;
   logic [NUM_AXES-1:0] slot_late;
   sid_time_t slot_deadline[NUM_AXES];
+  logic [EVENT_TAG_W-1:0] tag_count_q[NUM_AXES];
+  logic [EVENT_TAG_W-1:0] event_tag_q[NUM_AXES];
 
   sid_sample_t sample_data[NUM_AXES][CH_PER_AXIS];
   logic [NUM_AXES-1:0] sample_bad;
@@ -78,8 +81,6 @@ module sid_sched
   // running control job
   logic run_valid;
   logic [AXIS_W-1:0] run_axis;
-  sid_time_t run_deadline;
-  logic run_late;
 
   // issue and apply state
   logic issue_q;
@@ -87,10 +88,15 @@ module sid_sched
   logic [NUM_AXES-1:0] apply_hold_q;
   logic reserve_valid;
   logic [AXIS_W-1:0] reserve_axis;
-  logic [CHUNK_W-1:0] prep_count[NUM_AXES];
+  logic [PREP_COUNT_W-1:0] prep_count[NUM_AXES];
+
+  // coefficient banks
+  logic [NUM_AXES-1:0] coef_bank_q;
+  logic [NUM_AXES-1:0] coef_valid_q;
 
   // integrator flag state
   logic [NUM_AXES-1:0] init_request;
+  logic [NUM_AXES-1:0] restart_request;
   logic [NUM_AXES-1:0] axis_enable_q;
   logic parked_q;
   sid_law_e law_prev[NUM_AXES];
@@ -103,8 +109,6 @@ module sid_sched
   logic [COUNT_W-1:0] miss_run[NUM_AXES];
   logic [COUNT_W-1:0] apply_job_count[NUM_AXES];
   logic [COUNT_W-1:0] apply_free_count[NUM_AXES];
-  logic [NUM_AXES-1:0] latency_run;
-  logic [COUNT_W-1:0] latency_count[NUM_AXES];
   logic [COUNT_W-1:0] latency_last[NUM_AXES];
   logic [COUNT_W-1:0] latency_max[NUM_AXES];
 
@@ -115,6 +119,7 @@ module sid_sched
   logic [NUM_AXES-1:0] skip;
   logic [NUM_AXES-1:0] ready;
   logic [NUM_AXES-1:0] result_here;
+  logic [NUM_AXES-1:0] pair_stale;
   logic [NUM_AXES-1:0] pair_park;
   logic [NUM_AXES-1:0] pair_out;
 
@@ -123,11 +128,12 @@ module sid_sched
       trigger[n] = events.job_event[n] && cfg.axis_enable[n] && !pm.parked;
       slot_clear[n] = !cfg.axis_enable[n] || pm.parked;
       complete[n] = slot_trig[n] && slot_samples[n] && slot_park[n] && slot_out[n];
-      skip[n] = complete[n] && sample_bad[n];
-      ready[n] = complete[n] && !sample_bad[n];
+      skip[n] = complete[n] && (sample_bad[n] || !coef_valid_q[n]);
+      ready[n] = complete[n] && !sample_bad[n] && coef_valid_q[n];
       result_here[n] = angle.res_valid && (angle.res_axis == AXIS_W'(unsigned'(n)));
-      pair_park[n] = result_here[n] && (angle.res_pair == PAIR_PARK);
-      pair_out[n] = result_here[n] && (angle.res_pair == PAIR_OUT);
+      pair_stale[n] = result_here[n] && (angle.res_tag != event_tag_q[n]);
+      pair_park[n] = result_here[n] && !pair_stale[n] && (angle.res_pair == PAIR_PARK);
+      pair_out[n] = result_here[n] && !pair_stale[n] && (angle.res_pair == PAIR_OUT);
     end
   end
 
@@ -167,18 +173,23 @@ module sid_sched
     end
   end
 
-  // commits
+  // Commits and re-preparation. An axis without valid coefficients prepares its active set first;
+  // a commit pending meanwhile is prepared once the active set is valid again.
   logic [NUM_AXES-1:0] commit_live;
   logic [NUM_AXES-1:0] prep_done;
   logic [NUM_AXES-1:0] prep_want;
+  logic [NUM_AXES-1:0] apply_ready;
   logic [NUM_AXES-1:0] apply_free_cond;
+  logic [NUM_AXES-1:0] reprep_finish;
 
   always_comb begin
     for (int n = 0; n < NUM_AXES; n++) begin
       commit_live[n] = cfg.commit_pending[n] && !apply_q[n] && !apply_hold_q[n];
-      prep_done[n] = prep_count[n] >= ctrl[n].prep_chunks;
-      prep_want[n] = commit_live[n] && !prep_done[n];
+      prep_done[n] = prep_count[n] >= PREP_TOTAL;
+      prep_want[n] = (commit_live[n] || !coef_valid_q[n]) && !prep_done[n];
+      apply_ready[n] = commit_live[n] && coef_valid_q[n] && prep_done[n];
       apply_free_cond[n] = !cfg.axis_enable[n] || trip.tripped[n] || pm.parked || (miss_run[n] != '0);
+      reprep_finish[n] = !coef_valid_q[n] && prep_done[n] && !job.busy && !issue_q;
     end
   end
 
@@ -220,47 +231,53 @@ module sid_sched
       end
     end
 
+    // A started sequence runs to its end before another axis starts, and re-preparations go
+    // ahead of commits.
     prep_axis = '0;
     for (int n = NUM_AXES - 1; n >= 0; n--) begin
       if (prep_want[n]) begin
         prep_axis = AXIS_W'(unsigned'(n));
       end
     end
+    for (int n = NUM_AXES - 1; n >= 0; n--) begin
+      if (prep_want[n] && !coef_valid_q[n]) begin
+        prep_axis = AXIS_W'(unsigned'(n));
+      end
+    end
+    for (int n = NUM_AXES - 1; n >= 0; n--) begin
+      if (prep_want[n] && (prep_count[n] != '0)) begin
+        prep_axis = AXIS_W'(unsigned'(n));
+      end
+    end
 
-    pick_control = can_pick && (|winner) && !(commit_live[winner_axis] && prep_done[winner_axis]);
-    pick_apply = can_pick && (|winner) && commit_live[winner_axis] && prep_done[winner_axis] &&
-        !apply_free_cond[winner_axis];
+    pick_control = can_pick && (|winner) && !apply_ready[winner_axis];
+    pick_apply = can_pick && (|winner) && apply_ready[winner_axis] && !apply_free_cond[winner_axis];
     pick_prep = can_pick && !(|ready) && !reserve_valid && (|prep_want);
     issue_now = pick_control || pick_prep;
     issue_axis = pick_control ? winner_axis : prep_axis;
 
     for (int n = 0; n < NUM_AXES; n++) begin
       issue_control[n] = pick_control && (winner_axis == AXIS_W'(unsigned'(n)));
-      apply_now[n] = commit_live[n] && prep_done[n] && !job.busy && !issue_q &&
+      apply_now[n] = apply_ready[n] && !job.busy && !issue_q &&
           (apply_free_cond[n] || (pick_apply && (winner_axis == AXIS_W'(unsigned'(n)))));
     end
 
     reserve_drop = reserve_valid && !ready[reserve_axis] && !(|apply_q) && !(|apply_hold_q);
   end
 
-  // late detection
+  // late detection; an issued job is followed to its write point in its axis's tracker
   logic [NUM_AXES-1:0] slot_passed;
-  logic run_passed;
   logic [NUM_AXES-1:0] late_slot;
   logic [NUM_AXES-1:0] late_run;
   logic [NUM_AXES-1:0] refill;
   logic [NUM_AXES-1:0] overrun_now;
 
   always_comb begin
-    sid_time_t run_difference;
-    run_difference = time_q - run_deadline;
-    run_passed = !run_difference[TIME_W-1];
     for (int n = 0; n < NUM_AXES; n++) begin
       sid_time_t slot_difference;
       slot_difference = time_q - slot_deadline[n];
       slot_passed[n] = !slot_difference[TIME_W-1];
       late_slot[n] = slot_trig[n] && !slot_late[n] && slot_passed[n] && !trigger[n] && !slot_clear[n];
-      late_run[n] = run_valid && !run_late && run_passed && (run_axis == AXIS_W'(unsigned'(n)));
       refill[n] = trigger[n] && slot_trig[n] && !issue_control[n] && !skip[n];
       overrun_now[n] = late_slot[n] || late_run[n] || refill[n];
     end
@@ -316,6 +333,24 @@ module sid_sched
     end
   end
 
+  // Event tags, counted as the angle unit counts them. A pair is taken only with the tag of the
+  // latest job event of its axis, so a pair still in flight for a replaced event is dropped.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int n = 0; n < NUM_AXES; n++) begin
+        tag_count_q[n] <= '0;
+        event_tag_q[n] <= '0;
+      end
+    end else begin
+      for (int n = 0; n < NUM_AXES; n++) begin
+        if (events.job_event[n]) begin
+          tag_count_q[n] <= tag_count_q[n] + 1'b1;
+          event_tag_q[n] <= tag_count_q[n];
+        end
+      end
+    end
+  end
+
   // slot inputs
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -352,37 +387,68 @@ module sid_sched
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       run_valid <= 1'b0;
-      run_axis <= '0;
-      run_deadline <= '0;
-      run_late <= 1'b0;
+      run_axis  <= '0;
     end else if (pick_control) begin
       run_valid <= 1'b1;
-      run_axis <= winner_axis;
-      run_deadline <= slot_deadline[winner_axis];
-      run_late <= slot_late[winner_axis] || late_slot[winner_axis];
+      run_axis  <= winner_axis;
     end else if (job.done) begin
       run_valid <= 1'b0;
-      run_late  <= 1'b0;
-    end else if (|late_run) begin
-      run_late <= 1'b1;
     end
+  end
+
+  // Deadline and latency of each axis, judged at the write of its compares into the modulator's
+  // shadow, at the reference write under a hysteresis law, and at done for a hold job, which
+  // writes no reference.
+  logic [NUM_AXES-1:0] law_hyst;
+
+  always_comb begin
+    for (int n = 0; n < NUM_AXES; n++) begin
+      law_hyst[n] = (mode[n].law == LAW_HYST_VAR) || (mode[n].law == LAW_HYST_LIM);
+    end
+  end
+
+  for (genvar n = 0; n < NUM_AXES; n++) begin : g_track
+    sid_sched_track #(
+        .COUNT_W(COUNT_W)
+    ) u_track (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .time_i(time_q),
+        .clear_i(slot_clear[n]),
+        .push_i(issue_control[n]),
+        .push_deadline_i(slot_deadline[n]),
+        .push_late_i(slot_late[n] || late_slot[n]),
+        .push_hold_i(trip.override[n]),
+        .push_hyst_i(law_hyst[n]),
+        .compares_ready_i(events.compares_ready[n]),
+        .vref_valid_i(vref.valid[n]),
+        .done_i(job.done && run_valid && (run_axis == AXIS_W'(unsigned'(n)))),
+        .sample_valid_i(sample.valid[n]),
+        .stats_clear_i(ctrl[n].stats_clear),
+        .late_o(late_run[n]),
+        .latency_last_o(latency_last[n]),
+        .latency_max_o(latency_max[n])
+    );
   end
 
   // integrator flags
   logic [NUM_AXES-1:0] law_to_pi;
+  logic [NUM_AXES-1:0] restart_set;
   logic [NUM_AXES-1:0] init_set;
 
   always_comb begin
     for (int n = 0; n < NUM_AXES; n++) begin
       law_to_pi[n] = (mode[n].law == LAW_PI) && (law_prev[n] != LAW_PI);
-      init_set[n] = trip.released[n] || trip.override[n] || law_to_pi[n] ||
+      restart_set[n] = trip.released[n] || trip.override[n] ||
           (cfg.axis_enable[n] && !axis_enable_q[n]) || (parked_q && !pm.parked);
+      init_set[n] = restart_set[n] || law_to_pi[n];
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       init_request <= '1;
+      restart_request <= '1;
       axis_enable_q <= '0;
       parked_q <= 1'b0;
       for (int n = 0; n < NUM_AXES; n++) begin
@@ -399,6 +465,11 @@ module sid_sched
         end else if (init_set[n]) begin
           init_request[n] <= 1'b1;
         end
+        if (issue_control[n] && !trip.override[n]) begin
+          restart_request[n] <= 1'b0;
+        end else if (restart_set[n]) begin
+          restart_request[n] <= 1'b1;
+        end
       end
     end
   end
@@ -406,28 +477,39 @@ module sid_sched
   // job outputs
   logic issue_hold;
   logic issue_init;
+  logic issue_restart;
 
   always_comb begin
     issue_hold = pick_control && trip.override[issue_axis];
     issue_init = pick_control && !issue_hold && (init_request[issue_axis] || law_to_pi[issue_axis]);
+    issue_restart = issue_init && restart_request[issue_axis];
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      issue_q  <= 1'b0;
+      issue_q <= 1'b0;
       job.kind <= JOB_CONTROL;
       job.axis <= '0;
-      job.law  <= LAW_PI;
+      job.law <= LAW_PI;
       job.init <= 1'b0;
       job.hold <= 1'b0;
+      job.restart <= 1'b0;
+      job.coef_bank <= 1'b0;
+      job.chunk <= '0;
+      job.prep_active <= 1'b0;
     end else begin
       issue_q <= issue_now;
       if (issue_now) begin
         job.kind <= pick_control ? JOB_CONTROL : JOB_PREPARE;
         job.axis <= issue_axis;
-        job.law  <= mode[issue_axis].law;
+        job.law <= mode[issue_axis].law;
         job.init <= issue_init;
         job.hold <= issue_hold;
+        job.restart <= issue_restart;
+        // control jobs read the active bank, chunks write the other one
+        job.coef_bank <= pick_control ? coef_bank_q[issue_axis] : !coef_bank_q[issue_axis];
+        job.chunk <= pick_control ? '0 : prep_count[issue_axis][PREP_CHUNK_W-1:0];
+        job.prep_active <= !pick_control && !coef_valid_q[issue_axis];
       end
     end
   end
@@ -476,7 +558,7 @@ module sid_sched
       end
 
       for (int n = 0; n < NUM_AXES; n++) begin
-        if (apply_q[n] || !cfg.commit_pending[n]) begin
+        if (apply_q[n] || reprep_finish[n] || (coef_valid_q[n] && !cfg.commit_pending[n])) begin
           prep_count[n] <= '0;
         end else if (pick_prep && (prep_axis == AXIS_W'(unsigned'(n)))) begin
           prep_count[n] <= prep_count[n] + 1'b1;
@@ -485,7 +567,27 @@ module sid_sched
     end
   end
 
+  // The bank flips with the host's copy of the shadow set, one cycle after apply, so that law,
+  // gains and coefficients change in the same cycle. A re-preparation flips it on its own.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      coef_bank_q  <= '0;
+      coef_valid_q <= '0;
+    end else begin
+      for (int n = 0; n < NUM_AXES; n++) begin
+        if (apply_hold_q[n] || reprep_finish[n]) begin
+          coef_bank_q[n] <= !coef_bank_q[n];
+        end
+        if (reprep_finish[n]) begin
+          coef_valid_q[n] <= 1'b1;
+        end
+      end
+    end
+  end
+
   assign cfg.apply = apply_q;
+  assign cfg.coef_active = coef_bank_q;
+  assign cfg.coef_valid = coef_valid_q;
 
   // events and faults
   logic [NUM_AXES-1:0] overrun_q;
@@ -572,39 +674,6 @@ module sid_sched
     end
   end
 
-  // latency, sample valid to compares ready
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      latency_run <= '0;
-      for (int n = 0; n < NUM_AXES; n++) begin
-        latency_count[n] <= '0;
-        latency_last[n]  <= '0;
-        latency_max[n]   <= '0;
-      end
-    end else begin
-      for (int n = 0; n < NUM_AXES; n++) begin
-        if (sample.valid[n]) begin
-          latency_run[n]   <= 1'b1;
-          latency_count[n] <= COUNT_W'(1);
-        end else if (events.compares_ready[n]) begin
-          latency_run[n] <= 1'b0;
-        end else if (latency_run[n]) begin
-          latency_count[n] <= saturating_inc(latency_count[n]);
-        end
-
-        if (ctrl[n].stats_clear) begin
-          latency_last[n] <= '0;
-          latency_max[n]  <= '0;
-        end else if (events.compares_ready[n] && latency_run[n]) begin
-          latency_last[n] <= latency_count[n];
-          if (latency_count[n] > latency_max[n]) begin
-            latency_max[n] <= latency_count[n];
-          end
-        end
-      end
-    end
-  end
-
   // status words
   always_comb begin
     for (int n = 0; n < NUM_AXES; n++) begin
@@ -622,7 +691,10 @@ module sid_sched
       cfg.sched_status[n][ST_STATE][3] = slot_out[n];
       cfg.sched_status[n][ST_STATE][4] = run_valid && (run_axis == AXIS_W'(unsigned'(n)));
       cfg.sched_status[n][ST_STATE][5] = init_request[n];
-      cfg.sched_status[n][ST_STATE][11:8] = prep_count[n];
+      cfg.sched_status[n][ST_STATE][6] = restart_request[n];
+      cfg.sched_status[n][ST_STATE][7] = coef_bank_q[n];
+      cfg.sched_status[n][ST_STATE][8+:PREP_COUNT_W] = prep_count[n];
+      cfg.sched_status[n][ST_STATE][13] = coef_valid_q[n];
     end
   end
 

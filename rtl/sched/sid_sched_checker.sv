@@ -5,8 +5,17 @@ module sid_sched_checker
     input logic rst_ni,
     input logic job_issue,
     input sid_job_kind_e job_kind,
+    input logic [AXIS_W-1:0] job_axis,
     input logic job_init,
     input logic job_hold,
+    input logic job_restart,
+    input logic job_coef_bank,
+    input logic [PREP_CHUNK_W-1:0] job_chunk,
+    input logic job_prep_active,
+    input sid_trig_t job_sin_park,
+    input sid_trig_t job_cos_park,
+    input sid_trig_t job_sin_out,
+    input sid_trig_t job_cos_out,
     input logic job_busy,
     input logic en_dp,
     input logic park_stop,
@@ -18,34 +27,40 @@ module sid_sched_checker
     input logic [NUM_AXES-1:0] refill,
     input logic [NUM_AXES-1:0] apply,
     input logic [NUM_AXES-1:0] commit_pending,
+    input logic [NUM_AXES-1:0] coef_active,
+    input logic [NUM_AXES-1:0] coef_valid,
     input sid_time_t deadline[NUM_AXES],
     input logic [NUM_AXES-1:0] sample_valid,
     input logic [CH_PER_AXIS-1:0] settled[NUM_AXES],
     input logic [CH_PER_AXIS-1:0] sample_fault[NUM_AXES],
     input logic [CH_PER_AXIS-1:0] ch_enable[NUM_AXES],
     input logic [NUM_AXES-1:0][CH_PER_AXIS-1:0] ch_ignore,
+    input logic res_valid,
+    input logic [AXIS_W-1:0] res_axis,
+    input sid_pair_e res_pair,
+    input logic [EVENT_TAG_W-1:0] res_tag,
+    input sid_trig_t res_sin,
+    input sid_trig_t res_cos,
     input logic [NUM_AXES-1:0] slot_trig,
     input logic [NUM_AXES-1:0] ready,
     input logic reserve_valid,
     input logic [AXIS_W-1:0] reserve_axis
 );
 
-  localparam int ABSOLUTE_W = 32;
+  localparam int MODEL_W = TIME_W + 1;
   localparam int WAIT_W = 4;
   localparam int WAIT_BOUND = 2 * NUM_AXES - 1;
+  localparam int PREP_COUNT_W = PREP_CHUNK_W + 1;
 
-  // deadline a of axis i goes before deadline b of axis j
-  function automatic logic goes_first(input logic [ABSOLUTE_W-1:0] a, input int i,
-                                      input logic [ABSOLUTE_W-1:0] b, input int j);
+  // A slot is refilled or emptied before it lies this far past its deadline; the formal proof
+  // assumes it, and simulation checks it.
+  localparam int DEADLINE_MAX = 2 * ((1 << PERIOD_W) - 1);
+  localparam logic signed [MODEL_W-1:0] SLACK_MIN = MODEL_W'(-(DEADLINE_MAX - 1));
+
+  // slack a of axis i goes before slack b of axis j
+  function automatic logic goes_first(input logic signed [MODEL_W-1:0] a, input int i,
+                                      input logic signed [MODEL_W-1:0] b, input int j);
     return (a < b) || ((a == b) && (i < j));
-  endfunction
-
-  // deadlines less than half the time range apart
-  function automatic logic comparable(input logic [ABSOLUTE_W-1:0] a,
-                                      input logic [ABSOLUTE_W-1:0] b);
-    logic [ABSOLUTE_W-1:0] distance;
-    distance = (a > b) ? a - b : b - a;
-    return distance < ABSOLUTE_W'(1 << (TIME_W - 1));
   endfunction
 
   // accepted triggers not yet issued, skipped or replaced
@@ -89,9 +104,10 @@ module sid_sched_checker
     end
   end
 
-  // absolute deadlines, without wrap
-  logic [ABSOLUTE_W-1:0] now;
-  logic [NUM_AXES-1:0][ABSOLUTE_W-1:0] due;
+  // deadlines on the checker's own time base, and the slack of each slot
+  logic [MODEL_W-1:0] now;
+  logic [NUM_AXES-1:0][MODEL_W-1:0] due;
+  logic signed [MODEL_W-1:0] slack[NUM_AXES];
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -101,19 +117,24 @@ module sid_sched_checker
     end
     for (int n = 0; n < NUM_AXES; n++) begin
       if (trigger[n]) begin
-        due[n] <= now + ABSOLUTE_W'(deadline[n]);
+        due[n] <= now + MODEL_W'(deadline[n]);
       end
     end
   end
 
-  // a ready slot that should have gone before the picked one
+  always_comb begin
+    for (int n = 0; n < NUM_AXES; n++) begin
+      slack[n] = $signed(due[n] - now);
+    end
+  end
+
+  // a ready slot that should have gone before the picked one, for every pair of slots
   logic [NUM_AXES-1:0][NUM_AXES-1:0] passed_over;
 
   always_comb begin
     for (int n = 0; n < NUM_AXES; n++) begin
       for (int m = 0; m < NUM_AXES; m++) begin
-        passed_over[n][m] = (m != n) && ready[m] && comparable(due[m], due[n]) &&
-            goes_first(due[m], m, due[n], n);
+        passed_over[n][m] = (m != n) && ready[m] && goes_first(slack[m], m, slack[n], n);
       end
     end
   end
@@ -121,7 +142,7 @@ module sid_sched_checker
   // free cycles a ready slot has waited
   logic datapath_free;
   logic [NUM_AXES-1:0] overtaken;
-  logic [NUM_AXES-1:0] restart;
+  logic [NUM_AXES-1:0] wait_restart;
   logic [NUM_AXES-1:0][WAIT_W-1:0] wait_count;
   logic apply_q;
 
@@ -131,22 +152,11 @@ module sid_sched_checker
     for (int n = 0; n < NUM_AXES; n++) begin
       overtaken[n] = 1'b0;
       for (int m = 0; m < NUM_AXES; m++) begin
-        logic [ABSOLUTE_W-1:0] new_due;
-        logic first;
-        logic far;
-        new_due = now + ABSOLUTE_W'(deadline[m]);
-        first = goes_first(new_due, m, due[n], n);
-        far = !comparable(new_due, due[n]);
-        if ((m != n) && trigger[m] && (first || far)) begin
+        if ((m != n) && trigger[m] && goes_first(MODEL_W'(deadline[m]), m, slack[n], n)) begin
           overtaken[n] = 1'b1;
         end
-        for (int j = 0; j < NUM_AXES; j++) begin
-          if (ready[m] && ready[j] && !comparable(due[m], due[j])) begin
-            overtaken[n] = 1'b1;
-          end
-        end
       end
-      restart[n] = !ready[n] || issue_control[n] || overtaken[n] || (commit_pending != '0) ||
+      wait_restart[n] = !ready[n] || issue_control[n] || overtaken[n] || (commit_pending != '0) ||
           (apply != '0) || apply_q;
     end
   end
@@ -154,7 +164,7 @@ module sid_sched_checker
   always_ff @(posedge clk_i) begin
     apply_q <= |apply;
     for (int n = 0; n < NUM_AXES; n++) begin
-      if (!rst_ni || restart[n]) begin
+      if (!rst_ni || wait_restart[n]) begin
         wait_count[n] <= '0;
       end else if (datapath_free && (wait_count[n] != '1)) begin
         wait_count[n] <= wait_count[n] + 1'b1;
@@ -172,6 +182,76 @@ module sid_sched_checker
     end
     pick_due = en_dp && !job_busy && !park_stop && !job_issue && (apply == '0) && !apply_q &&
         (commit_pending == '0) && (candidate != '0);
+  end
+
+  // Sine and cosine pairs of each axis's latest event, taken by the tag that the angle unit gives
+  // the event. A pair in the event's own cycle belongs to the event before.
+  logic [EVENT_TAG_W-1:0] tag_next[NUM_AXES];
+  logic [EVENT_TAG_W-1:0] event_tag[NUM_AXES];
+  logic [NUM_AXES-1:0] park_seen;
+  logic [NUM_AXES-1:0] out_seen;
+  sid_trig_t park_value[NUM_AXES][2];
+  sid_trig_t out_value[NUM_AXES][2];
+  sid_trig_t expected_angles[4];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int n = 0; n < NUM_AXES; n++) begin
+        tag_next[n]  <= '0;
+        event_tag[n] <= '0;
+      end
+      park_seen <= '0;
+      out_seen  <= '0;
+    end else begin
+      for (int n = 0; n < NUM_AXES; n++) begin
+        if (job_event[n]) begin
+          tag_next[n]  <= tag_next[n] + 1'b1;
+          event_tag[n] <= tag_next[n];
+          park_seen[n] <= 1'b0;
+          out_seen[n]  <= 1'b0;
+        end else if (res_valid && (res_axis == AXIS_W'(unsigned'(n))) &&
+                     (res_tag == event_tag[n])) begin
+          if (res_pair == PAIR_PARK) begin
+            park_seen[n] <= 1'b1;
+            park_value[n][0] <= res_sin;
+            park_value[n][1] <= res_cos;
+          end else begin
+            out_seen[n] <= 1'b1;
+            out_value[n][0] <= res_sin;
+            out_value[n][1] <= res_cos;
+          end
+        end
+      end
+    end
+    for (int n = 0; n < NUM_AXES; n++) begin
+      if (issue_control[n]) begin
+        expected_angles <= '{park_value[n][0], park_value[n][1], out_value[n][0], out_value[n][1]};
+      end
+    end
+  end
+
+  // preparation chunks of each axis in order, a whole sequence before each apply
+  logic [PREP_COUNT_W-1:0] chunks_seen[NUM_AXES];
+  logic [NUM_AXES-1:0] coef_valid_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      coef_valid_q <= '0;
+      for (int n = 0; n < NUM_AXES; n++) begin
+        chunks_seen[n] <= '0;
+      end
+    end else begin
+      coef_valid_q <= coef_valid;
+      for (int n = 0; n < NUM_AXES; n++) begin
+        if (apply[n] || (coef_valid[n] && !coef_valid_q[n]) ||
+            (coef_valid[n] && !commit_pending[n])) begin
+          chunks_seen[n] <= '0;
+        end else if (job_issue && (job_kind == JOB_PREPARE) &&
+                     (job_axis == AXIS_W'(unsigned'(n)))) begin
+          chunks_seen[n] <= chunks_seen[n] + 1'b1;
+        end
+      end
+    end
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) pick_due |=> job_issue)
@@ -193,10 +273,33 @@ module sid_sched_checker
       job_issue && (job_kind == JOB_CONTROL) && job_hold |-> !job_init)
   else $error("job with hold carries init");
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_issue && (job_kind == JOB_CONTROL) && job_restart |-> job_init)
+  else $error("job with restart lacks init");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) (|apply) |=> !job_issue ##1 !job_issue)
   else $error("job issued within two cycles of apply");
 
-  // exactly once per trigger
+  // coefficient banks
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_issue && (job_kind == JOB_CONTROL) |-> job_coef_bank == coef_active[job_axis])
+  else $error("control job does not read the active bank");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_issue && (job_kind == JOB_PREPARE) |-> job_coef_bank != coef_active[job_axis])
+  else $error("preparation chunk writes the active bank");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_issue && (job_kind == JOB_PREPARE) |->
+      (job_prep_active == !coef_valid[job_axis]) && !job_init && !job_hold && !job_restart)
+  else $error("preparation chunk with wrong parameter set or flags");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_issue && (job_kind == JOB_PREPARE) |->
+      PREP_COUNT_W'(job_chunk) == chunks_seen[job_axis] &&
+      chunks_seen[job_axis] < PREP_COUNT_W'(PREP_CHUNKS))
+  else $error("preparation chunk out of order");
+
   for (genvar n = 0; n < NUM_AXES; n++) begin : g_axis
     assert property (@(posedge clk_i) disable iff (!rst_ni) issue_control[n] |-> outstanding[n])
     else $error("axis %0d issued without an outstanding trigger", n);
@@ -221,12 +324,36 @@ module sid_sched_checker
     assert property (@(posedge clk_i) disable iff (!rst_ni) issue_control[n] |-> !samples_bad[n])
     else $error("axis %0d issued with unsettled or faulted samples", n);
 
+    assert property (@(posedge clk_i) disable iff (!rst_ni) issue_control[n] |-> coef_valid[n])
+    else $error("axis %0d issued without valid coefficients", n);
+
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         issue_control[n] && !reserve_valid |-> passed_over[n] == '0)
-    else $error("axis %0d issued ahead of an earlier deadline", n);
+    else $error("axis %0d issued ahead of a smaller slack", n);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        slot_trig[n] && !trigger[n] && axis_enable[n] && !parked |-> slack[n] > SLACK_MIN)
+    else $error("axis %0d slot triggered past the range of the slack order", n);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni) wait_count[n] <= WAIT_W'(WAIT_BOUND))
     else $error("axis %0d ready slot waited more than %0d free cycles", n, WAIT_BOUND);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        issue_control[n] |-> park_seen[n] && out_seen[n])
+    else $error("axis %0d issued without both pairs of its own event", n);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        apply[n] |-> chunks_seen[n] == PREP_COUNT_W'(PREP_CHUNKS) && coef_valid[n])
+    else $error("axis %0d applied without a whole preparation", n);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        coef_valid[n] && !coef_valid_q[n] |-> chunks_seen[n] == PREP_COUNT_W'(PREP_CHUNKS))
+    else $error("axis %0d coefficients valid without a whole preparation", n);
   end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_issue && (job_kind == JOB_CONTROL) |->
+      (job_sin_park == expected_angles[0]) && (job_cos_park == expected_angles[1]) &&
+      (job_sin_out == expected_angles[2]) && (job_cos_out == expected_angles[3]))
+  else $error("job angles are not the pairs of its event");
 
 endmodule

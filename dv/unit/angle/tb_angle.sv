@@ -233,6 +233,12 @@ module tb_angle;
   longint out_expected[NUM_AXES];
   bit park_waiting[NUM_AXES];
   bit out_waiting[NUM_AXES];
+  int event_count[NUM_AXES];
+  int tag_expected[NUM_AXES];
+  longint park_by_tag[NUM_AXES][4];
+  longint out_by_tag[NUM_AXES][4];
+  bit replace_allowed;
+  int stale_requests;
   int job_cycle[NUM_AXES];
   int park_latency_max;
   int out_latency_max;
@@ -286,6 +292,7 @@ module tb_angle;
       for (int n = 0; n < NUM_AXES; n++) begin
         park_waiting[n] = 1'b0;
         out_waiting[n]  = 1'b0;
+        event_count[n]  = 0;
       end
       hold_valid = 1'b0;
     end else begin
@@ -305,7 +312,24 @@ module tb_angle;
         int n;
         n = int'(angle.req_axis);
         requests_checked++;
-        if (angle.req_pair == PAIR_PARK) begin
+        // a request of a replaced event keeps that event's tag and angle
+        if (replace_allowed && (int'(angle.req_tag) != tag_expected[n])) begin
+          longint expected;
+          expected = (angle.req_pair == PAIR_PARK) ? park_by_tag[n][angle.req_tag] :
+              out_by_tag[n][angle.req_tag];
+          stale_requests++;
+          if (angle.req_angle != 32'(expected))
+            fail($sformatf(
+                 "axis %0d: request with tag %0d has angle 0x%08h, that event's is 0x%08h",
+                 n,
+                 angle.req_tag,
+                 angle.req_angle,
+                 32'(expected)
+                 ));
+        end else if (int'(angle.req_tag) != tag_expected[n]) begin
+          fail($sformatf(
+               "axis %0d: request tag %0d, expected %0d", n, angle.req_tag, tag_expected[n]));
+        end else if (angle.req_pair == PAIR_PARK) begin
           if (!park_waiting[n]) fail($sformatf("axis %0d: PAIR_PARK without a job", n));
           else if (angle.req_angle != 32'(park_expected[n]))
             fail($sformatf(
@@ -344,7 +368,7 @@ module tb_angle;
               true_angle(n, place_history[n][(step-1-int'(cfg.cfg[n][PWM_DELAY][15:0]))%HISTORY]);
         end
         if (events.job_event[n]) begin
-          if (park_waiting[n] || out_waiting[n])
+          if ((park_waiting[n] || out_waiting[n]) && !replace_allowed)
             fail($sformatf("axis %0d: job before the last requests", n));
           park_expected[n] = vertex_expected[n];
           out_expected[n] = project(
@@ -358,6 +382,10 @@ module tb_angle;
           park_waiting[n] = 1'b1;
           out_waiting[n] = 1'b1;
           job_cycle[n] = cycle;
+          tag_expected[n] = event_count[n] % 4;
+          park_by_tag[n][tag_expected[n]] = park_expected[n];
+          out_by_tag[n][tag_expected[n]] = out_expected[n];
+          event_count[n]++;
         end
       end
     end
@@ -839,6 +867,29 @@ module tb_angle;
     $display("  job_event to PAIR_PARK %0d cycles, to PAIR_OUT %0d cycles", park_latency_max,
              out_latency_max);
     if (park_latency_max > 6 || out_latency_max > 7) fail("requests later than specified");
+
+    // a job event while the requests of the previous one wait: the waiting request keeps its tag
+    replace_allowed = 1'b1;
+    stale_requests = 0;
+    @(negedge clk);
+    ready = 1'b0;
+    events.sample_event = 4'b0010;
+    events.job_event = 4'b0010;
+    @(negedge clk);
+    events.sample_event = '0;
+    events.job_event = '0;
+    wait_cycles(12);
+    events.sample_event = 4'b0010;
+    events.job_event = 4'b0010;
+    @(negedge clk);
+    events.sample_event = '0;
+    events.job_event = '0;
+    wait_cycles(12);
+    ready = 1'b1;
+    wait_cycles(40);
+    replace_allowed = 1'b0;
+    if (stale_requests == 0) fail("no request of the replaced event was presented");
+    if (park_waiting[1] || out_waiting[1]) fail("axis 1: requests of the new event missing");
 
     // reset in mid-job: nothing is requested until the next job
     @(negedge clk);

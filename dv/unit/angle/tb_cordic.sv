@@ -51,6 +51,7 @@ module tb_cordic;
   typedef struct {
     logic [AXIS_W-1:0] axis;
     sid_pair_e pair;
+    logic [EVENT_TAG_W-1:0] event_tag;
     sid_angle_t angle;
   } request_t;
 
@@ -93,14 +94,17 @@ module tb_cordic;
         if (latency > latency_max) latency_max = latency;
         results++;
         last_result_cycle = cycle;
-        if (angle.res_axis != request.axis || angle.res_pair != request.pair) begin
+        if (angle.res_axis != request.axis || angle.res_pair != request.pair ||
+            angle.res_tag != request.event_tag) begin
           fail($sformatf(
-               "result %0d out of order: axis %0d pair %0d, expected axis %0d pair %0d",
+               "result %0d out of order: axis %0d pair %0d tag %0d, expected axis %0d pair %0d tag %0d",
                results,
                angle.res_axis,
                angle.res_pair,
+               angle.res_tag,
                request.axis,
-               request.pair
+               request.pair,
+               request.event_tag
                ));
         end
         turn = real'(request.angle) / 4294967296.0;
@@ -147,11 +151,13 @@ module tb_cordic;
     request_t request;
     request.axis  = AXIS_W'($urandom_range(NUM_AXES - 1));
     request.pair  = sid_pair_e'($urandom_range(1));
+    request.event_tag = EVENT_TAG_W'($urandom);
     request.angle = value;
     @(negedge clk);
     angle.req_valid = 1'b1;
     angle.req_axis  = request.axis;
     angle.req_pair  = request.pair;
+    angle.req_tag   = request.event_tag;
     angle.req_angle = request.angle;
     forever begin
       @(posedge clk);
@@ -192,6 +198,7 @@ module tb_cordic;
     angle.req_valid = 1'b0;
     angle.req_axis = '0;
     angle.req_pair = PAIR_PARK;
+    angle.req_tag = '0;
     angle.req_angle = '0;
     rst_n = 1'b0;
     repeat (5) @(negedge clk);
@@ -245,10 +252,12 @@ module tb_cordic;
       request_t request;
       request.axis = AXIS_W'($urandom_range(NUM_AXES - 1));
       request.pair = sid_pair_e'($urandom_range(1));
+      request.event_tag = EVENT_TAG_W'($urandom);
       request.angle = $urandom();
       angle.req_valid = 1'b1;
       angle.req_axis = request.axis;
       angle.req_pair = request.pair;
+      angle.req_tag = request.event_tag;
       angle.req_angle = request.angle;
       @(posedge clk);
       if (angle.req_ready) begin

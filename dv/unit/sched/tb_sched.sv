@@ -63,6 +63,8 @@ module tb_sched;
   logic tb_dp_block;
   int dp_len_control;
   int dp_len_prep;
+  int dp_write_delay;
+  logic [EVENT_TAG_W-1:0] tb_tag_next[NUM_AXES];
   sid_prm_mode_t shadow_mode[NUM_AXES];
   logic [NUM_AXES-1:0] commit_request;
   logic [NUM_AXES-1:0] load_request;
@@ -73,6 +75,7 @@ module tb_sched;
     STIM_SAMPLE,
     STIM_PAIR,
     STIM_READY,
+    STIM_VREF,
     STIM_RELEASE
   } stim_kind_e;
 
@@ -85,6 +88,7 @@ module tb_sched;
     logic [CH_PER_AXIS-1:0] settled;
     logic [CH_PER_AXIS-1:0] fault;
     sid_pair_e pair;
+    logic stale;
     sid_trig_t sin_value;
     sid_trig_t cos_value;
   } stim_t;
@@ -101,6 +105,7 @@ module tb_sched;
     item.settled = '0;
     item.fault = '0;
     item.pair = PAIR_PARK;
+    item.stale = 1'b0;
     item.sin_value = '0;
     item.cos_value = '0;
     return item;
@@ -135,15 +140,32 @@ module tb_sched;
     push_stim(item);
   endtask
 
-  task automatic schedule_pair(input int axis, input longint at, input sid_pair_e pair);
+  task automatic schedule_pair(input int axis, input longint at, input sid_pair_e pair,
+                               input logic stale = 1'b0);
     stim_t item;
     item = blank_stim();
     item.kind = STIM_PAIR;
     item.at = at;
     item.axis = axis;
     item.pair = pair;
+    item.stale = stale;
     item.sin_value = sid_trig_t'($urandom);
     item.cos_value = sid_trig_t'($urandom);
+    push_stim(item);
+  endtask
+
+  task automatic schedule_pair_value(input int axis, input longint at, input sid_pair_e pair,
+                                     input logic stale, input sid_trig_t sin_value,
+                                     input sid_trig_t cos_value);
+    stim_t item;
+    item = blank_stim();
+    item.kind = STIM_PAIR;
+    item.at = at;
+    item.axis = axis;
+    item.pair = pair;
+    item.stale = stale;
+    item.sin_value = sin_value;
+    item.cos_value = cos_value;
     push_stim(item);
   endtask
 
@@ -169,14 +191,20 @@ module tb_sched;
   endtask
 
   // stimulus driver, on the falling edge
+  // A pair carries the tag of the latest event driven before this cycle, or the one before it.
   always @(negedge clk) begin
     logic pair_sent;
+    logic [EVENT_TAG_W-1:0] tag_latest[NUM_AXES];
     events.job_event = '0;
     sample.valid = '0;
     angle.res_valid = 1'b0;
     events.compares_ready = '0;
+    vref.valid = '0;
     trip.released = '0;
     pair_sent = 1'b0;
+    for (int n = 0; n < NUM_AXES; n++) begin
+      tag_latest[n] = tb_tag_next[n] - 1'b1;
+    end
 
     for (int i = 0; i < stim_q.size();) begin
       stim_t item;
@@ -192,7 +220,8 @@ module tb_sched;
         case (item.kind)
           STIM_EVENT: begin
             events.job_event[item.axis] = 1'b1;
-            events.deadline[item.axis]  = sid_time_t'(item.deadline);
+            events.deadline[item.axis] = sid_time_t'(item.deadline);
+            tb_tag_next[item.axis] = tb_tag_next[item.axis] + 1'b1;
           end
           STIM_SAMPLE: begin
             sample.valid[item.axis] = 1'b1;
@@ -206,11 +235,13 @@ module tb_sched;
             angle.res_valid = 1'b1;
             angle.res_axis = AXIS_W'(item.axis);
             angle.res_pair = item.pair;
+            angle.res_tag = item.stale ? tag_latest[item.axis] - 1'b1 : tag_latest[item.axis];
             angle.res_sin = item.sin_value;
             angle.res_cos = item.cos_value;
             pair_sent = 1'b1;
           end
           STIM_READY: events.compares_ready[item.axis] = 1'b1;
+          STIM_VREF: vref.valid[item.axis] = 1'b1;
           STIM_RELEASE: trip.released[item.axis] = 1'b1;
           default: ;
         endcase
@@ -257,6 +288,7 @@ module tb_sched;
   logic dp_control;
   logic dp_hold;
   logic [AXIS_W-1:0] dp_axis;
+  sid_law_e dp_law;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -272,6 +304,7 @@ module tb_sched;
       dp_control <= job.kind == JOB_CONTROL;
       dp_hold <= job.hold;
       dp_axis <= job.axis;
+      dp_law <= job.law;
       if (job.busy) begin
         fail("issue while the datapath model is busy");
       end
@@ -279,8 +312,13 @@ module tb_sched;
       dp_left  <= dp_left - 1;
       job.done <= (dp_left == 1);
     end else begin
+      // hysteresis laws end at the reference write, the others at the compare write
       if (job.done && dp_control && !dp_hold) begin
-        schedule_pulse(STIM_READY, int'(dp_axis), cycle + 6);
+        if (dp_law == LAW_HYST_VAR || dp_law == LAW_HYST_LIM) begin
+          schedule_pulse(STIM_VREF, int'(dp_axis), cycle);
+        end else begin
+          schedule_pulse(STIM_READY, int'(dp_axis), cycle + longint'(dp_write_delay));
+        end
       end
       job.done <= 1'b0;
       job.busy <= 1'b0;
@@ -325,6 +363,35 @@ module tb_sched;
   logic prev_law_to_pi[NUM_AXES];
   logic prev_commit_pending[NUM_AXES];
   logic prev_free[NUM_AXES];
+  logic prev_clear[NUM_AXES];
+  logic prev_valid[NUM_AXES];
+  logic prev_bank[NUM_AXES];
+  logic prev_restart_request[NUM_AXES];
+  logic m_restart_request[NUM_AXES];
+  logic m_valid[NUM_AXES];
+  logic m_bank[NUM_AXES];
+  logic [EVENT_TAG_W-1:0] m_event_tag[NUM_AXES];
+  logic [EVENT_TAG_W-1:0] m_tag_next[NUM_AXES];
+  logic m_hyst[NUM_AXES];
+  int e_reprep[NUM_AXES];
+  int e_stale[NUM_AXES];
+
+  // jobs of each axis waiting for their write points, oldest first
+  typedef enum int {
+    POINT_COMPARES,
+    POINT_VREF,
+    POINT_DONE
+  } point_e;
+
+  typedef struct {
+    longint deadline;
+    logic late;
+    point_e point;
+  } track_t;
+
+  track_t track_q[NUM_AXES][$];
+  int track_second;
+  int track_dropped;
   int prev_prep_count[NUM_AXES];
   logic late_prev_cycle[NUM_AXES];
   logic provisional_refill[NUM_AXES];
@@ -336,8 +403,6 @@ module tb_sched;
   int m_miss_run[NUM_AXES];
   logic m_run_valid;
   int m_run_axis;
-  longint m_run_deadline;
-  logic m_run_late;
   logic expect_pick;
   logic expect_apply[NUM_AXES];
   logic [NUM_AXES-1:0] apply_history[3];
@@ -371,6 +436,10 @@ module tb_sched;
     sid_job_kind_e kind;
     logic init;
     logic hold;
+    logic restart;
+    logic bank;
+    int chunk;
+    logic prep_active;
     sid_law_e law;
   } issued_t;
 
@@ -389,8 +458,8 @@ module tb_sched;
     return int'(tb_ctrl[axis][7:0]);
   endfunction
 
-  function automatic int prep_chunks(input int axis);
-    return int'(tb_ctrl[axis][11:8]);
+  function automatic logic law_is_hyst(input sid_law_e law);
+    return (law == LAW_HYST_VAR) || (law == LAW_HYST_LIM);
   endfunction
 
   function automatic logic [3:0] ch_ignore(input int axis);
@@ -415,6 +484,15 @@ module tb_sched;
       provisional_refill[n] = 1'b0;
       late_prev_cycle[n] = 1'b0;
       m_init_request[n] = 1'b1;
+      m_restart_request[n] = 1'b1;
+      m_valid[n] = 1'b0;
+      m_bank[n] = 1'b0;
+      m_event_tag[n] = '0;
+      m_tag_next[n] = '0;
+      m_hyst[n] = 1'b0;
+      track_q[n].delete();
+      e_reprep[n] = 0;
+      e_stale[n] = 0;
       m_law_prev[n] = LAW_PI;
       m_enable_prev[n] = 1'b0;
       m_prep_count[n] = 0;
@@ -439,6 +517,8 @@ module tb_sched;
     end
     m_parked_prev = 1'b0;
     m_run_valid = 1'b0;
+    track_second = 0;
+    track_dropped = 0;
     expect_pick = 1'b0;
     reserve_active = 1'b0;
     for (int h = 0; h < 3; h++) begin
@@ -497,6 +577,17 @@ module tb_sched;
       if (job.init !== expected_init) begin
         fail($sformatf("axis %0d init %0b, expected %0b", a, job.init, expected_init));
       end
+      if (job.restart !== (expected_init && prev_restart_request[a])) begin
+        fail($sformatf("axis %0d restart %0b, expected %0b", a, job.restart,
+                       expected_init && prev_restart_request[a]));
+      end
+      if (!prev_valid[a]) begin
+        fail($sformatf("axis %0d issued without valid coefficients", a));
+      end
+      if (job.coef_bank !== prev_bank[a] || job.prep_active !== 1'b0) begin
+        fail($sformatf("axis %0d control job reads bank %0b, active bank %0b", a, job.coef_bank,
+                       prev_bank[a]));
+      end
       if (job.id_ref !== prev_ref[a][15:0] || job.iq_ref !== prev_ref[a][31:16]) begin
         fail($sformatf("axis %0d references differ", a));
       end
@@ -511,12 +602,28 @@ module tb_sched;
       end
       m_run_valid = 1'b1;
       m_run_axis = a;
-      m_run_deadline = prev_slot[a].deadline;
-      m_run_late = prev_late_final[a];
+      if (!prev_clear[a]) begin
+        track_t entry;
+        entry.deadline = prev_slot[a].deadline;
+        entry.late = prev_late_final[a];
+        if (prev_override[a]) entry.point = POINT_DONE;
+        else if (law_is_hyst(prev_law[a])) entry.point = POINT_VREF;
+        else entry.point = POINT_COMPARES;
+        if (track_q[a].size() == 1) track_second++;
+        if (track_q[a].size() == 2) begin
+          void'(track_q[a].pop_front());
+          track_dropped++;
+        end
+        track_q[a].push_back(entry);
+      end
+      if (!prev_override[a]) begin
+        m_hyst[a] = law_is_hyst(prev_law[a]);
+      end
       e_jobs[a]++;
       m_miss_run[a] = 0;
       if (!prev_override[a]) begin
         m_init_request[a] = 1'b0;
+        m_restart_request[a] = 1'b0;
       end
       reserve_active = 1'b0;
       record.at = cycle;
@@ -524,6 +631,10 @@ module tb_sched;
       record.kind = job.kind;
       record.init = job.init;
       record.hold = job.hold;
+      record.restart = job.restart;
+      record.bank = job.coef_bank;
+      record.chunk = 0;
+      record.prep_active = 1'b0;
       record.law = job.law;
       issued_q.push_back(record);
     end else begin
@@ -533,24 +644,59 @@ module tb_sched;
           fail($sformatf("preparation issued while axis %0d was ready", b));
         end
       end
-      if (!prev_commit_pending[a] || (prev_prep_count[a] >= prep_chunks(a))) begin
+      if (!(prev_commit_pending[a] || !prev_valid[a]) || (prev_prep_count[a] >= PREP_CHUNKS)) begin
         fail($sformatf("preparation of axis %0d without a commit that needs it", a));
+      end
+      begin
+        int expected_axis;
+        expected_axis = -1;
+        for (int b = NUM_AXES - 1; b >= 0; b--) begin
+          if ((prev_commit_pending[b] || !prev_valid[b]) && (prev_prep_count[b] < PREP_CHUNKS))
+            expected_axis = b;
+        end
+        for (int b = NUM_AXES - 1; b >= 0; b--) begin
+          if (!prev_valid[b] && (prev_prep_count[b] < PREP_CHUNKS)) expected_axis = b;
+        end
+        for (int b = NUM_AXES - 1; b >= 0; b--) begin
+          if ((prev_commit_pending[b] || !prev_valid[b]) && (prev_prep_count[b] < PREP_CHUNKS) &&
+              (prev_prep_count[b] != 0))
+            expected_axis = b;
+        end
+        if (a != expected_axis) begin
+          fail($sformatf("preparation of axis %0d, expected axis %0d", a, expected_axis));
+        end
+      end
+      if (int'(job.chunk) != prev_prep_count[a]) begin
+        fail($sformatf("axis %0d chunk %0d, expected %0d", a, job.chunk, prev_prep_count[a]));
+      end
+      if (job.prep_active !== !prev_valid[a]) begin
+        fail($sformatf("axis %0d chunk with prep_active %0b", a, job.prep_active));
+      end
+      if (job.coef_bank !== !prev_bank[a]) begin
+        fail($sformatf("axis %0d chunk writes the active bank", a));
+      end
+      if (job.init || job.hold || job.restart) begin
+        fail($sformatf("axis %0d chunk carries init, hold or restart", a));
       end
       m_prep_count[a]++;
       e_preps[a]++;
-      record.at   = cycle;
+      record.at = cycle;
       record.axis = a;
       record.kind = job.kind;
       record.init = job.init;
       record.hold = job.hold;
-      record.law  = job.law;
+      record.restart = job.restart;
+      record.bank = job.coef_bank;
+      record.chunk = int'(job.chunk);
+      record.prep_active = job.prep_active;
+      record.law = job.law;
       issued_q.push_back(record);
     end
   endtask
 
   task automatic model_step();
     logic any_ready;
-    logic run_late_now;
+    logic track_late_now[NUM_AXES];
     sid_prm_mode_t mode[NUM_AXES];
 
     for (int n = 0; n < NUM_AXES; n++) begin
@@ -571,7 +717,7 @@ module tb_sched;
     // apply
     for (int n = 0; n < NUM_AXES; n++) begin
       if (cfg.apply[n]) begin
-        if (!prev_commit_pending[n] || (prev_prep_count[n] < prep_chunks(n))) begin
+        if (!prev_commit_pending[n] || !prev_valid[n] || (prev_prep_count[n] < PREP_CHUNKS)) begin
           fail($sformatf("apply of axis %0d without a prepared commit", n));
         end
         if (prev_free[n]) begin
@@ -623,7 +769,8 @@ module tb_sched;
       for (int p = 0; p < 4; p++) begin
         prev_pair[n][p] = m_pair[n][p];
       end
-      prev_ready[n] = slot[n].trig && slot[n].samples && slot[n].park && slot[n].out && !m_bad[n];
+      prev_ready[n] = slot[n].trig && slot[n].samples && slot[n].park && slot[n].out && !m_bad[n] &&
+          m_valid[n];
       any_ready |= prev_ready[n];
       prev_override[n] = trip.override[n];
       prev_law[n] = mode[n].law;
@@ -635,19 +782,39 @@ module tb_sched;
       prev_free[n] = !cfg.axis_enable[n] || trip.tripped[n] || pm.parked || (m_miss_run[n] != 0);
       prev_prep_count[n] = m_prep_count[n];
       prev_retrigger[n] = 1'b0;
+      prev_clear[n] = !cfg.axis_enable[n] || pm.parked;
+      prev_valid[n] = m_valid[n];
+      prev_bank[n] = m_bank[n];
+      prev_restart_request[n] = m_restart_request[n];
+      if (cfg.coef_valid[n] !== m_valid[n] || cfg.coef_active[n] !== m_bank[n]) begin
+        fail($sformatf("axis %0d coefficients valid %0b bank %0b, expected %0b and %0b", n,
+                       cfg.coef_valid[n], cfg.coef_active[n], m_valid[n], m_bank[n]));
+      end
     end
 
-    // running job
-    run_late_now = 1'b0;
-    if (m_run_valid) begin
-      if (!m_run_late && (cycle >= m_run_deadline)) begin
-        m_run_late   = 1'b1;
-        run_late_now = 1'b1;
-        e_late[m_run_axis]++;
+    // issued jobs up to their write points
+    for (int n = 0; n < NUM_AXES; n++) begin
+      logic hit;
+      track_late_now[n] = 1'b0;
+      for (int e = 0; e < track_q[n].size(); e++) begin
+        if (!track_q[n][e].late && (cycle >= track_q[n][e].deadline)) begin
+          track_q[n][e].late = 1'b1;
+          track_late_now[n] = 1'b1;
+        end
       end
-      if (job.done) begin
-        m_run_valid = 1'b0;
+      if (track_late_now[n]) e_late[n]++;
+      if (track_q[n].size() != 0) begin
+        case (track_q[n][0].point)
+          POINT_COMPARES: hit = events.compares_ready[n];
+          POINT_VREF: hit = vref.valid[n];
+          default: hit = job.done && m_run_valid && (m_run_axis == n);
+        endcase
+        if (hit) void'(track_q[n].pop_front());
       end
+      if (!cfg.axis_enable[n] || pm.parked) track_q[n].delete();
+    end
+    if (m_run_valid && job.done) begin
+      m_run_valid = 1'b0;
     end
 
     // slots
@@ -660,9 +827,9 @@ module tb_sched;
       trigger = events.job_event[n] && cfg.axis_enable[n] && !pm.parked;
       clear = !cfg.axis_enable[n] || pm.parked;
       complete = slot[n].trig && slot[n].samples && slot[n].park && slot[n].out;
-      skip = complete && m_bad[n];
+      skip = complete && (m_bad[n] || !m_valid[n]);
       late_now = slot[n].trig && !slot[n].late && (cycle >= slot[n].deadline) && !trigger && !clear;
-      late_prev_cycle[n] = late_now || (run_late_now && (m_run_axis == n));
+      late_prev_cycle[n] = late_now || track_late_now[n];
       if (late_now) begin
         e_late[n]++;
         slot[n].late = 1'b1;
@@ -692,7 +859,7 @@ module tb_sched;
         slot[n] = '{default: '0};
       end else if (slot[n].trig) begin
         if (sample.valid[n]) slot[n].samples = 1'b1;
-        if (angle.res_valid && (int'(angle.res_axis) == n)) begin
+        if (angle.res_valid && (int'(angle.res_axis) == n) && (angle.res_tag == m_event_tag[n])) begin
           if (angle.res_pair == PAIR_PARK) slot[n].park = 1'b1;
           else slot[n].out = 1'b1;
         end
@@ -704,7 +871,10 @@ module tb_sched;
         end
         m_bad[n] = |((~sample.settled[n] | sample.fault[n]) & ~ch_ignore(n));
       end
-      if (angle.res_valid && (int'(angle.res_axis) == n)) begin
+      if (angle.res_valid && (int'(angle.res_axis) == n) && (angle.res_tag != m_event_tag[n])) begin
+        e_stale[n]++;
+      end
+      if (angle.res_valid && (int'(angle.res_axis) == n) && (angle.res_tag == m_event_tag[n])) begin
         if (angle.res_pair == PAIR_PARK) begin
           m_pair[n][0] = angle.res_sin;
           m_pair[n][1] = angle.res_cos;
@@ -714,8 +884,13 @@ module tb_sched;
         end
       end
 
+      if (events.job_event[n]) begin
+        m_event_tag[n] = m_tag_next[n];
+        m_tag_next[n]  = m_tag_next[n] + 1'b1;
+      end
+
       // latency
-      if (events.compares_ready[n] && latency_running[n]) begin
+      if ((m_hyst[n] ? vref.valid[n] : events.compares_ready[n]) && latency_running[n]) begin
         int value;
         value = int'(cycle - latency_start[n]);
         e_latency_last[n] = value;
@@ -724,20 +899,33 @@ module tb_sched;
       if (sample.valid[n]) begin
         latency_running[n] = 1'b1;
         latency_start[n]   = cycle;
-      end else if (events.compares_ready[n]) begin
+      end else if (m_hyst[n] ? vref.valid[n] : events.compares_ready[n]) begin
         latency_running[n] = 1'b0;
       end
     end
 
-    // init requests and preparation counts
+    // init and restart requests, banks and preparation counts
     for (int n = 0; n < NUM_AXES; n++) begin
-      if (trip.released[n] || trip.override[n] || prev_law_to_pi[n] ||
-          (cfg.axis_enable[n] && !m_enable_prev[n]) || (m_parked_prev && !pm.parked)) begin
+      logic outage;
+      outage = trip.released[n] || trip.override[n] || (cfg.axis_enable[n] && !m_enable_prev[n]) ||
+          (m_parked_prev && !pm.parked);
+      if (outage || prev_law_to_pi[n]) begin
         m_init_request[n] = 1'b1;
+      end
+      if (outage) begin
+        m_restart_request[n] = 1'b1;
       end
       m_law_prev[n] = mode[n].law;
       m_enable_prev[n] = cfg.axis_enable[n];
-      if (!cfg.commit_pending[n]) begin
+      if (apply_history[0][n]) begin
+        m_bank[n] = !m_bank[n];
+      end
+      if (!m_valid[n] && (m_prep_count[n] >= PREP_CHUNKS) && !job.busy && !job.issue) begin
+        m_valid[n] = 1'b1;
+        m_bank[n] = !m_bank[n];
+        m_prep_count[n] = 0;
+        e_reprep[n]++;
+      end else if (m_valid[n] && !cfg.commit_pending[n]) begin
         m_prep_count[n] = 0;
       end
     end
@@ -747,7 +935,7 @@ module tb_sched;
     expect_pick = any_ready && pm.en_dp && !job.busy && !pm.park_stop && !job.issue &&
         (cfg.apply == '0) && (apply_history[0] == '0) && (apply_history[1] == '0);
     for (int n = 0; n < NUM_AXES; n++) begin
-      expect_apply[n] = prev_commit_pending[n] && (prev_prep_count[n] >= prep_chunks(n)) &&
+      expect_apply[n] = prev_commit_pending[n] && prev_valid[n] && (prev_prep_count[n] >= PREP_CHUNKS) &&
           prev_free[n] && (apply_history[0] == '0) && !job.busy && !job.issue;
     end
     apply_history[1] = apply_history[0];
@@ -882,9 +1070,11 @@ module tb_sched;
     tb_dp_block = 1'b0;
     dp_len_control = 100;
     dp_len_prep = 16;
+    dp_write_delay = 6;
     commit_request = '0;
     load_request = '0;
     for (int n = 0; n < NUM_AXES; n++) begin
+      tb_tag_next[n] = '0;
       tb_ctrl[n] = '0;
       tb_ref[n] = $urandom;
       tb_omega[n] = $urandom;
@@ -896,8 +1086,22 @@ module tb_sched;
     load_request = '0;
     rst_n = 1'b1;
     release_cycle = cycle;
-    wait_cycles(2);
+    wait_reprep();
     issued_q.delete();
+  endtask
+
+  // the active sets are prepared again after every core reset
+  task automatic wait_reprep();
+    int waited;
+    waited = 0;
+    while ((cfg.coef_valid !== '1) || job.busy || job.issue) begin
+      @(negedge clk);
+      waited++;
+      if (waited > NUM_AXES * PREP_CHUNKS * (dp_len_prep + 4) + 20) begin
+        fail("coefficients not valid after the re-preparation");
+        break;
+      end
+    end
   endtask
 
   task automatic enable_axes(input logic [NUM_AXES-1:0] axes);
@@ -1050,32 +1254,49 @@ module tb_sched;
   task automatic test_apply_job();
     longint last;
     int preps;
+    logic bank;
     do_reset();
-    tb_ctrl[0] = 32'h0000_0200;
+    tb_ctrl[0] = 32'h0000_0F00;
     enable_axes(4'b0001);
     full_event(0, cycle + 5, 1500, 10, 30, 4'hF, 4'h0, last);
     wait_quiet();
+    bank = cfg.coef_active[0];
     commit(0, LAW_PI);
     wait_quiet();
     preps = count_issued(0, JOB_PREPARE);
-    if (preps != 2) fail($sformatf("apply: %0d preparation chunks, expected 2", preps));
+    if (preps != PREP_CHUNKS) begin
+      fail($sformatf("apply: %0d preparation chunks, expected %0d", preps, PREP_CHUNKS));
+    end
+    for (int i = 0; i < PREP_CHUNKS && i + 1 < issued_q.size(); i++) begin
+      if (issued_q[i+1].kind != JOB_PREPARE || issued_q[i+1].chunk != i ||
+          issued_q[i+1].prep_active || issued_q[i+1].bank == bank) begin
+        fail($sformatf("apply: chunk %0d out of order or on the active bank", i));
+      end
+    end
     if (cfg.commit_pending[0] !== 1'b1) fail("apply: commit applied before the job");
     full_event(0, cycle + 5, 1500, 10, 30, 4'hF, 4'h0, last);
     wait_quiet();
     if (cfg.commit_pending[0] !== 1'b0) fail("apply: commit still pending");
-    if (issued_q.size() != 4) begin
+    if (cfg.coef_active[0] === bank) fail("apply: bank did not flip");
+    if (issued_q.size() != PREP_CHUNKS + 2) begin
       fail($sformatf("apply: %0d jobs issued", issued_q.size()));
     end else begin
-      if (issued_q[3].at != apply_cycle[0] + 3) begin
-        fail($sformatf("apply: job in cycle %0d, apply in %0d", issued_q[3].at, apply_cycle[0]));
+      issued_t first;
+      first = issued_q[PREP_CHUNKS+1];
+      if (first.at != apply_cycle[0] + 3) begin
+        fail($sformatf("apply: job in cycle %0d, apply in %0d", first.at, apply_cycle[0]));
       end
-      if (issued_q[3].law != LAW_PI || !issued_q[3].init) begin
-        fail("apply: first job under the new set lacks PI law or init");
+      if (first.law != LAW_PI || !first.init || first.restart) begin
+        fail("apply: first job under the new set lacks PI law or init, or has restart");
       end
+      if (first.bank == bank) fail("apply: first job under the new set reads the old bank");
+      if (!issued_q[0].init || !issued_q[0].restart) fail("apply: first job after enable");
     end
     full_event(0, cycle + 5, 1500, 10, 30, 4'hF, 4'h0, last);
     wait_quiet();
-    if (issued_q.size() != 5 || issued_q[4].init) fail("apply: second PI job carries init");
+    if (issued_q.size() != PREP_CHUNKS + 3 || issued_q[PREP_CHUNKS+2].init) begin
+      fail("apply: second PI job carries init");
+    end
     check_status("apply");
   endtask
 
@@ -1085,11 +1306,11 @@ module tb_sched;
     enable_axes(4'b0010);
     start = cycle;
     commit(0, LAW_PI);
-    wait_cycles(10);
+    wait_quiet();
     if (cfg.commit_pending[0] !== 1'b0 || e_apply_free[0] != 1) fail("apply free: disabled axis");
     tb_tripped[1] = 1'b1;
     commit(1, LAW_PI);
-    wait_cycles(10);
+    wait_quiet();
     if (cfg.commit_pending[1] !== 1'b0 || e_apply_free[1] != 1) fail("apply free: tripped axis");
     tb_tripped[1] = 1'b0;
     check_status("apply free");
@@ -1115,9 +1336,13 @@ module tb_sched;
     if (issued_q.size() != 4) begin
       fail($sformatf("init: %0d jobs", issued_q.size()));
     end else begin
-      if (!issued_q[0].hold || issued_q[0].init || !issued_q[1].hold) fail("init: hold jobs");
-      if (issued_q[2].hold || !issued_q[2].init) fail("init: first job after release");
-      if (issued_q[3].init) fail("init: second job after release");
+      if (!issued_q[0].hold || issued_q[0].init || !issued_q[1].hold || issued_q[0].restart) begin
+        fail("init: hold jobs");
+      end
+      if (issued_q[2].hold || !issued_q[2].init || !issued_q[2].restart) begin
+        fail("init: first job after release");
+      end
+      if (issued_q[3].init || issued_q[3].restart) fail("init: second job after release");
     end
     check_status("init");
   endtask
@@ -1134,12 +1359,48 @@ module tb_sched;
     wait_cycles(3);
     rst_n = 1'b1;
     issued_q.delete();
+    for (int n = 0; n < NUM_AXES; n++) tb_tag_next[n] = '0;
+    if (job.issue || (cfg.apply != '0)) fail("reset: outputs not idle");
     wait_cycles(1);
-    if (job.issue || pm.dp_request || (cfg.apply != '0)) fail("reset: outputs not idle");
+    if (cfg.coef_valid != '0) fail("reset: coefficients valid after reset");
     if (cfg.sched_status[0][ST_JOBS-ST_SCHED_FIRST] != 0) fail("reset: counters kept");
+
+    // an event while the coefficients are prepared again is skipped
+    full_event(0, cycle + 5, 1500, 10, 30, 4'hF, 4'h0, last);
+    wait_cycles(60);
+    if (e_skip[0] != 1 || issued_q.size() == 0 || issued_q[0].kind != JOB_PREPARE) begin
+      fail("reset: event during the re-preparation not skipped");
+    end
+    commit(2, LAW_PI);
+    wait_quiet();
+    if (cfg.coef_valid !== '1) fail("reset: coefficients not valid after the re-preparation");
+
+    // every active set once with prep_active, lowest axis first, then the commit of axis 2
+    if (issued_q.size() != (NUM_AXES + 1) * PREP_CHUNKS) begin
+      fail($sformatf("reset: %0d chunks", issued_q.size()));
+    end else begin
+      for (int i = 0; i < (NUM_AXES + 1) * PREP_CHUNKS; i++) begin
+        int axis;
+        logic active;
+        axis = (i < NUM_AXES * PREP_CHUNKS) ? i / PREP_CHUNKS : 2;
+        active = i < NUM_AXES * PREP_CHUNKS;
+        if (issued_q[i].kind != JOB_PREPARE || issued_q[i].axis != axis ||
+            issued_q[i].chunk != i % PREP_CHUNKS || issued_q[i].prep_active != active ||
+            issued_q[i].bank != active) begin
+          fail($sformatf("reset: chunk %0d is axis %0d chunk %0d active %0b bank %0b", i,
+                         issued_q[i].axis, issued_q[i].chunk, issued_q[i].prep_active,
+                         issued_q[i].bank));
+        end
+      end
+    end
+    if (e_reprep[0] != 1 || e_apply_free[2] != 1) fail("reset: re-preparation or apply missing");
+    if (cfg.coef_active !== 4'b1011) fail("reset: banks after re-preparation and apply");
     full_event(0, cycle + 5, 1500, 10, 30, 4'hF, 4'h0, last);
     wait_quiet();
-    if (issued_q.size() != 1) fail("reset: job after reset");
+    if (issued_q.size() != (NUM_AXES + 1) * PREP_CHUNKS + 1 ||
+        issued_q[$].kind != JOB_CONTROL || issued_q[$].bank != 1'b1) begin
+      fail("reset: job after reset");
+    end
     check_status("reset");
   endtask
 
@@ -1160,7 +1421,9 @@ module tb_sched;
     wait_cycles(5);
     full_event(0, cycle + 5, 1500, 10, 30, 4'hF, 4'h0, last);
     wait_quiet();
-    if (issued_q.size() != 2 || !issued_q[1].init) fail("park: first job after park");
+    if (issued_q.size() != 2 || !issued_q[1].init || !issued_q[1].restart) begin
+      fail("park: first job after park");
+    end
     check_status("park");
   endtask
 
@@ -1182,6 +1445,83 @@ module tb_sched;
     check_status("async");
   endtask
 
+  // A pair of a replaced event that arrives after the refill must not complete the new slot.
+  task automatic test_stale_pair();
+    longint at;
+    do_reset();
+    enable_axes(4'b0100);
+    at = cycle + 5;
+    schedule_event(2, at, 1500);
+    schedule_samples(2, at + 8, 4'hF, 4'h0);
+    schedule_pair_value(2, at + 10, PAIR_PARK, 1'b0, 32'sh1111_0000, 32'sh2222_0000);
+    schedule_event(2, at + 20, 1500);
+    schedule_samples(2, at + 24, 4'hF, 4'h0);
+    // the output pair of the first event, then both pairs of the second
+    schedule_pair_value(2, at + 26, PAIR_OUT, 1'b1, 32'sh3333_0000, 32'sh4444_0000);
+    schedule_pair_value(2, at + 27, PAIR_PARK, 1'b1, 32'sh5555_0000, 32'sh6666_0000);
+    wait_cycles(40);
+    if (issued_q.size() != 0) fail("stale: slot completed by pairs of the replaced event");
+    if (cfg.sched_status[2][ST_STATE-ST_SCHED_FIRST][3:2] != 2'b00) begin
+      fail("stale: pair of the replaced event counted");
+    end
+    schedule_pair_value(2, cycle + 2, PAIR_PARK, 1'b0, 32'sh0777_0000, 32'sh0888_0000);
+    schedule_pair_value(2, cycle + 3, PAIR_OUT, 1'b0, 32'sh0999_0000, 32'sh0AAA_0000);
+    wait_cycles(8);
+    if (issued_q.size() != 1) begin
+      fail($sformatf("stale: %0d jobs", issued_q.size()));
+    end
+    if (job.sin_park !== 32'sh0777_0000 || job.cos_park !== 32'sh0888_0000 ||
+        job.sin_out !== 32'sh0999_0000 || job.cos_out !== 32'sh0AAA_0000) begin
+      fail("stale: job angles are not those of its event");
+    end
+    wait_quiet();
+    if (e_refill[2] != 1 || e_stale[2] != 2) fail("stale: refill or stale pairs not seen");
+    check_status("stale");
+  endtask
+
+  // The deadline is judged at the compare write, not at done.
+  task automatic test_deadline_write();
+    longint last;
+    longint at;
+    longint done_at;
+    do_reset();
+    set_mode(1, LAW_PI, 1'b0);
+    enable_axes(4'b0010);
+    dp_len_control = 100;
+
+    // done before the deadline, compares after it
+    dp_write_delay = 40;
+    at = cycle + 5;
+    full_event(1, at, 170, 10, 30, 4'hF, 4'h0, last);
+    wait_quiet();
+    done_at = issued_q[0].at + longint'(dp_len_control);
+    if (done_at >= at + 170) fail("deadline: the test's job does not finish before its deadline");
+    if (e_late[1] != 1) fail("deadline: late compare write not flagged by the model");
+    if (int'(cfg.sched_status[1][ST_OVERRUN-ST_SCHED_FIRST][31:16]) != 1) begin
+      fail("deadline: late compare write not counted");
+    end
+
+    // the same job with its compares written in time
+    dp_write_delay = 6;
+    at = cycle + 5;
+    full_event(1, at, 170, 10, 30, 4'hF, 4'h0, last);
+    wait_quiet();
+    if (e_late[1] != 1) fail("deadline: a job in time was flagged");
+
+    // hysteresis: the reference write is the point
+    set_mode(1, LAW_HYST_VAR, 1'b0);
+    dp_write_delay = 40;
+    at = cycle + 5;
+    full_event(1, at, 170, 10, 30, 4'hF, 4'h0, last);
+    wait_quiet();
+    if (e_late[1] != 1) fail("deadline: hysteresis job judged at the compare write");
+    at = cycle + 5;
+    full_event(1, at, 120, 10, 30, 4'hF, 4'h0, last);
+    wait_quiet();
+    if (e_late[1] != 2) fail("deadline: late hysteresis reference not flagged");
+    check_status("deadline");
+  endtask
+
   task automatic test_random(input int events_per_axis);
     do_reset();
     tb_ctrl[0] = 32'h0000_0005;
@@ -1200,9 +1540,14 @@ module tb_sched;
       at = cycle + longint'($urandom_range(6, 1));
       settled = ($urandom_range(9) == 0) ? 4'b1011 : 4'b1111;
       dp_len_control = $urandom_range(140, 20);
-      if ($urandom_range(30) == 0) commit(axis, sid_law_e'($urandom_range(1)));
+      dp_write_delay = $urandom_range(40, 2);
+      if ($urandom_range(30) == 0) commit(axis, sid_law_e'($urandom_range(3)));
       full_event(axis, at, $urandom_range(600, 100), $urandom_range(25, 3), $urandom_range(60, 2),
                  settled, 4'h0, last);
+      if ($urandom_range(8) == 0) begin
+        schedule_pair(axis, at + longint'($urandom_range(30, 1)), sid_pair_e'($urandom_range(1)),
+                      1'b1);
+      end
       gap = $urandom_range(160, 1);
       wait_cycles(gap);
     end
@@ -1235,7 +1580,10 @@ module tb_sched;
       $display(
           "random: %0d jobs, %0d refills, %0d late, %0d skipped, %0d missed, %0d applies, %0d preparations",
           jobs, refills, lates, skips, missed, applies, preps);
-      if (refills == 0 || lates == 0 || skips == 0 || missed == 0 || applies == 0 || preps == 0) begin
+      $display("random: %0d jobs issued before the previous write, %0d followings ended by a third",
+               track_second, track_dropped);
+      if (refills == 0 || lates == 0 || skips == 0 || missed == 0 || applies == 0 || preps == 0 ||
+          track_second == 0) begin
         fail("random: a case was not reached");
       end
     end
@@ -1260,6 +1608,8 @@ module tb_sched;
     test_reset_mid_job();
     test_park();
     test_async();
+    test_stale_pair();
+    test_deadline_write();
     test_random(400);
     test_wrap();
 
