@@ -6,5 +6,7 @@
 -f rtl/sched/sid_sched.f
 -f rtl/dp/sid_dp.f
 -f rtl/pwm/sid_pwm.f
+-f rtl/hyst/sid_hyst.f
 -f rtl/prot/sid_prot.f
+-f rtl/cap/sid_cap.f
 rtl/top/sid_foc_top.sv

@@ -36,6 +36,7 @@ interface sid_cfg_if;
   sid_word_t sched_status[NUM_AXES][ST_SCHED_WORDS];
   sid_word_t pwm_status[NUM_AXES][ST_PWM_WORDS];
   sid_word_t dp_status[NUM_AXES][ST_DP_WORDS];
+  sid_word_t hyst_status[NUM_AXES][ST_HYST_WORDS];
   sid_word_t pm_count[PM_COUNT_WORDS];
   sid_word_t glb_status;
   sid_word_t cap_status;
@@ -54,7 +55,8 @@ interface sid_cfg_if;
       output axis_enable, ch_enable, safe_state, angle_src, capture_select, ref_dq, cfg, prm,
       output prm_shadow, commit_pending, rearm,
       input apply, coef_valid, dp_coef,
-      input sdm_status, enc_status, prot_status, sched_status, pwm_status, dp_status, pm_count,
+      input sdm_status, enc_status, prot_status, sched_status, pwm_status, dp_status, hyst_status,
+      input pm_count,
       input glb_status, cap_status,
       input evt_trip, evt_overrun, evt_lock_lost, evt_index, evt_skipped, evt_cap_triggered,
       input evt_parked
@@ -78,6 +80,11 @@ interface sid_cfg_if;
   modport dp(
       input prm, prm_shadow, cfg, coef_active,
       output dp_status, dp_coef
+  );
+
+  modport hyst(
+      input prm,
+      output hyst_status
   );
 
   modport pwm(

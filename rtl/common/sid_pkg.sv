@@ -46,6 +46,16 @@ package sid_pkg;
   typedef logic [PERIOD_W-1:0] sid_period_t;
   typedef logic [TIME_W-1:0] sid_time_t;
 
+  // hysteresis references, comparator counts
+  localparam int HYST_REF_W = 18;
+  typedef logic signed [HYST_REF_W-1:0] sid_hyst_ref_t;
+
+  typedef enum logic [1:0] {
+    LEVEL_ZERO = 2'b00,
+    LEVEL_POS = 2'b01,
+    LEVEL_NEG = 2'b11
+  } sid_hyst_level_e;
+
   // mantissa and exponent coefficient, value = mant * 2^(exp - 17)
   typedef struct packed {
     logic [1:0] reserved_hi;
@@ -136,6 +146,33 @@ package sid_pkg;
   localparam logic [PADDR_W-1:0] CAP_WINDOW_BASE = 14'h2000;
   localparam int CAP_DEPTH = 256;
   localparam int CAP_RECORD_W = 128;
+  localparam int CAP_SLOT_W = $clog2(CAP_DEPTH);
+  localparam int CAP_WORD_W = $clog2(CAP_RECORD_W / 32);
+
+  // CAP_CTRL fields
+  localparam int CAP_CTRL_ARM = 0;
+  localparam int CAP_CTRL_FAULT_TRIGGER = 1;
+  localparam int CAP_CTRL_POST_LSB = 8;
+  localparam int CAP_POST_W = 8;
+  localparam sid_word_t CAP_CTRL_MASK = 32'h0000_FF02;
+
+  // CAP_STATUS fields
+  localparam int CAP_ST_STATE_LSB = 0;
+  localparam int CAP_ST_WRAPPED = 2;
+  localparam int CAP_ST_FAULT = 3;
+  localparam int CAP_ST_WPTR_LSB = 8;
+  localparam int CAP_ST_TRIG_PTR_LSB = 16;
+  localparam int CAP_ST_POST_LEFT_LSB = 24;
+
+  typedef enum logic [1:0] {
+    CAP_IDLE = 2'd0,
+    CAP_RUN = 2'd1,
+    CAP_POST = 2'd2,
+    CAP_FROZEN = 2'd3
+  } sid_cap_state_e;
+
+  // AX_CMD read-only bits
+  localparam int AX_CMD_COEF_VALID = 2;
 
   localparam int CFG_WORDS = 64;
   localparam int PRM_WORDS = 32;
@@ -216,6 +253,9 @@ package sid_pkg;
   localparam int PRM_TS = 21;
   localparam int PRM_WSCALE = 22;
   localparam int PRM_VDC_MIN = 23;
+  localparam int PRM_HYST_BAND = 25;
+  localparam int PRM_HYST_DWELL = 26;
+  localparam int PRM_HYST_RATE = 27;
 
   // status words, index into the axis STATUS block; each unit owns a range
   localparam int ST_SDM_FIRST = 0;
@@ -230,6 +270,8 @@ package sid_pkg;
   localparam int ST_PWM_WORDS = 8;
   localparam int ST_DP_FIRST = 48;
   localparam int ST_DP_WORDS = 8;
+  localparam int ST_HYST_FIRST = 56;
+  localparam int ST_HYST_WORDS = 8;
 
   // trip causes, bit index in CFG_PROT_ENABLE, CFG_PROT_SCOPE and ST_TRIP
   localparam int CAUSE_CMP_HIGH0 = 0;
@@ -278,7 +320,7 @@ package sid_pkg;
       29: return 32'hFFFF_FF07;
       30: return 32'h0000_FFFF;
       32, 33: return 32'h0007_FFFF;
-      40: return 32'h0001_FFFF;
+      40: return 32'h0001_F0FF;
       default: return 32'h0000_0000;
     endcase
   endfunction
@@ -291,6 +333,9 @@ package sid_pkg;
       PRM_GAIN0, PRM_GAIN0 + 1, PRM_GAIN0 + 2, PRM_GAIN0 + 3: return 32'h3F03_FFFF;
       PRM_KP_D, PRM_KI_D, PRM_KP_Q, PRM_KI_Q, PRM_KB: return 32'h3F03_FFFF;
       PRM_R, PRM_LD, PRM_LQ, PRM_PSI, PRM_TS, PRM_WSCALE: return 32'h3F03_FFFF;
+      PRM_HYST_BAND: return 32'hFFFF_FFFF;
+      PRM_HYST_DWELL: return 32'h0000_FFFF;
+      PRM_HYST_RATE: return 32'h00FF_FFFF;
       default: return 32'h0000_0000;
     endcase
   endfunction

@@ -48,6 +48,7 @@ module sid_foc_top
   sid_fault_if fault ();
   sid_record_if rec ();
   sid_pm_if pm ();
+  sid_cap_bus_if cap_bus ();
 
   logic clk_dp;
   logic clk_cordic;
@@ -70,7 +71,8 @@ module sid_foc_top
       .pready_o(pready_o),
       .pslverr_o(pslverr_o),
       .irq_o(irq_o),
-      .cfg(cfg)
+      .cfg(cfg),
+      .cap_bus(cap_bus)
   );
 
   // power manager and clock gates
@@ -183,14 +185,32 @@ module sid_foc_top
       .pm(pm)
   );
 
-  // The hysteresis path and the capture buffer are not part of the block yet. Their outputs are
-  // held inactive here so that the compare laws and the host see a quiet source.
-  for (genvar axis_index = 0; axis_index < NUM_AXES; axis_index++) begin : g_no_hyst
-    assign sw.valid[axis_index] = 1'b0;
-    assign sw.state[axis_index] = '0;
+  // capture buffer
+  sid_cap u_cap (
+      .clk_i(clk_i),
+      .clk_cap_i(clk_cap),
+      .rst_ni(rst_ni),
+      .cfg(cfg),
+      .pm(pm),
+      .trip(trip),
+      .rec(rec),
+      .bus(cap_bus)
+  );
+
+  // hysteresis fast paths
+  for (genvar axis_index = 0; axis_index < NUM_AXES; axis_index++) begin : g_hyst
+    sid_hyst #(
+        .AXIS(axis_index)
+    ) u_hyst (
+        .clk_i(clk_axis[axis_index]),
+        .rst_ni(rst_ni),
+        .cfg(cfg),
+        .comp(comp),
+        .vref(vref),
+        .events(events),
+        .sw(sw),
+        .trip(trip)
+    );
   end
-  assign cfg.cap_status = '0;
-  assign cfg.evt_cap_triggered = 1'b0;
-  assign pm.cap_busy = 1'b0;
 
 endmodule
