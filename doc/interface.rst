@@ -59,7 +59,7 @@ Block ports
    * - ``pready_o``
      - out
      - 1
-     - APB4 ready, low while ``presetn_i`` is asserted
+     - APB4 ready, low while ``presetn_i`` is asserted and while a capture window read waits
    * - ``pslverr_o``
      - out
      - 1
@@ -136,7 +136,9 @@ APB transfers
 
 Register accesses complete with no wait state: PREADY is high in the first access-phase cycle. Read data
 is captured in the setup cycle (PSEL high, PENABLE low), so a read returns the register value of that
-cycle, also in back-to-back transfers where PSEL stays high. A write takes effect at the clock edge that ends the access phase. PPROT is accepted
+cycle, also in back-to-back transfers where PSEL stays high. Reads of the capture window are the
+exception: they wait for the capture memory with PREADY low for one or two cycles (see the capture
+buffer). A write takes effect at the clock edge that ends the access phase. PPROT is accepted
 and ignored. PSTRB selects the bytes written to a read-write register; bytes whose strobe is low keep
 their value, and a write with PSTRB zero changes nothing but completes normally. For write-one-to-clear
 and command registers only the strobed bytes act.
@@ -147,7 +149,8 @@ A transfer answers PSLVERR in these cases, and then a write changes nothing and 
 * a write to a read-only register or block;
 * a write to a shadow parameter word of an axis whose commit is pending;
 * an access that needs the core (marked *core* below) while ``rst_ni`` is asserted in the access-phase
-  cycle.
+  cycle;
+* a read of the capture window that the capture buffer refuses (see the capture buffer).
 
 Reserved bits of every register read as zero and ignore writes.
 
@@ -160,7 +163,8 @@ all-off through the normal path. While ``presetn_i`` is asserted PREADY is held 
 is in its access phase then completes only after the reset has ended, against the reset values.
 
 ``rst_ni`` resets the core. While it is asserted, accesses marked *core* answer PSLVERR and all other
-accesses complete normally. A core reset also clears every ``AX_CTRL.ENABLE`` bit and every pending
+accesses complete normally. A capture window read that is waiting when ``rst_ni`` falls completes in
+that cycle with PSLVERR. A core reset also clears every ``AX_CTRL.ENABLE`` bit and every pending
 commit, so an axis drives no gate after a core reset until software enables it and re-arms it
 (protection leaves core reset with a reset cause latched on every axis). The active parameter set is a
 host register and is kept, so a new commit is not needed for the PI law. Other host
@@ -208,7 +212,7 @@ Global registers
      - GLB_IRQ_STATUS
      - W1C
      - 0
-     - [0] CAP_TRIGGERED, [1] PARKED
+     - [0] CAP_TRIGGERED, set when a triggered capture stops (the ring freezes); [1] PARKED
    * - 0x018
      - GLB_IRQ_ENABLE
      - RW
@@ -216,9 +220,11 @@ Global registers
      - same bits as GLB_IRQ_STATUS
    * - 0x020
      - CAP_CTRL
-     - RW
+     - RW, core
      - 0
-     - capture control, see the capture buffer
+     - [0] ARM, writing 1 arms the capture (one-cycle pulse, reads 0); [1] FAULT_TRIGGER, a trip of a
+       selected axis triggers the capture; [15:8] POST_COUNT, records written after the trigger.
+       See the capture buffer.
    * - 0x024
      - CAP_STATUS
      - RO, core
@@ -258,6 +264,8 @@ Axis n (0 to 3) occupies 0x1000 + 0x400 n to 0x13FF + 0x400 n.
      - 0
      - [0] COMMIT: writing 1 requests the shadow set to be applied; reads 1 while the commit is pending.
        [1] REARM: writing 1 re-arms protection (one-cycle pulse); reads 0.
+       [2] COEF_VALID, read-only: 1 while the axis's derived coefficients are valid
+       (``cfg.coef_valid``, see the scheduler).
    * - 0x008
      - AX_REF
      - RW
@@ -274,6 +282,11 @@ Axis n (0 to 3) occupies 0x1000 + 0x400 n to 0x13FF + 0x400 n.
      - RW
      - 0
      - same bits as AX_IRQ_STATUS
+   * - 0x080 + 4w
+     - COEF[w], w = 0..15
+     - RO, core
+     - \-
+     - derived coefficients of the active bank (``cfg.dp_coef``), see the datapath
    * - 0x100 + 4w
      - CFG[w], w = 0..63
      - RW
@@ -296,10 +309,10 @@ Axis n (0 to 3) occupies 0x1000 + 0x400 n to 0x13FF + 0x400 n.
      - RO, core
      - \-
      - live status: 0 to 15 sigma-delta bank, 16 to 23 angle, 24 to 31 protection, 32 to 39
-       scheduler, 40 to 47 modulator, 48 to 55 datapath, 56 to 63 read zero
+       scheduler, 40 to 47 modulator, 48 to 55 datapath, 56 to 63 hysteresis path
 
-Offsets 0x014 to 0x0FF of an axis are unmapped. The capture window at 0x2000 to 0x2FFF is unmapped
-until the capture buffer is part of the block, and every address from 0x3000 up is unmapped.
+Offsets 0x014 to 0x07F and 0x0C0 to 0x0FF of an axis are unmapped. The capture window takes 0x2000 to
+0x2FFF (read-only, *core*, see the capture buffer), and every address from 0x3000 up is unmapped.
 
 Parameter sets and commit
 -------------------------
@@ -308,7 +321,8 @@ Software writes the shadow words of an axis and then writes AX_CMD.COMMIT. The c
 until the scheduler applies it, normally together with the axis's next job issue (see the scheduler).
 In the cycle after the scheduler's apply, every active word takes the shadow value and COMMIT clears.
 The active set therefore changes atomically, and a shadow write while the commit is pending is refused
-with PSLVERR, so the copied set is exactly the one committed. A commit write while a commit is already
+with PSLVERR, so the copied set is exactly the one committed. The shadow words also go to the datapath
+(``cfg.prm_shadow``), whose preparation program reads them while the commit is pending. A commit write while a commit is already
 pending changes nothing. A commit write that completes in the same cycle as the copy leaves a new
 commit pending, of the same shadow set.
 
@@ -340,6 +354,10 @@ Requests that meet
      - see protection
    * - core reset and a commit or enable write
      - the core reset wins: the enable and the commit are cleared
+   * - capture window read and a record write
+     - the record is written first and the read waits one cycle, see the capture buffer
+   * - capture window read and core reset
+     - the read completes with PSLVERR in the first cycle with ``rst_ni`` low
 
 Sigma-delta demodulator bank
 ============================
@@ -1077,6 +1095,13 @@ request stays valid with the same contents until it is accepted. With no other a
 the same pair has not been presented replaces it, so an axis never has more than one request of
 each pair waiting.
 
+Every job event of an axis takes an event tag, the number of job events of the axis since reset
+modulo 4, so the first event after reset has tag 0. Both requests made for an event carry its tag on
+``req_tag``, and the CORDIC returns it with the result. The scheduler counts the same events and takes
+a pair only with the tag of the axis's latest event. A PAIR_OUT angle whose request is presented after
+a newer job event keeps the tag of the event it was computed for, so it reaches the scheduler as a
+stale pair and is dropped there.
+
 Hall inputs
 -----------
 
@@ -1288,7 +1313,8 @@ The iterations are done one per cycle on one stage, and a new angle enters every
 correction runs on a separate stage. It multiplies the residual by 2 pi with shifts and adds, which
 gives r in radians, and forms r c and r s on one multiplier with two pipeline stages (the product
 as a carry-save pair, then its sum). Requests wait in a queue of eight, served in arrival order, and
-results leave in that order as a one-cycle ``res_valid`` with axis, pair, sine and cosine. A request
+results leave in that order as a one-cycle ``res_valid`` with axis, pair, event tag (``res_tag``, the
+request's ``req_tag``), sine and cosine. A request
 accepted into an empty, idle CORDIC has ``res_valid`` high in the 24th cycle after the cycle of
 acceptance, and eight requests accepted back to back are all out within 24 + 7 x 16 = 136 cycles of
 the first acceptance.
@@ -1312,7 +1338,9 @@ Loop scheduler
 The loop scheduler (``sid_sched``) turns carrier events, filter samples and sine and cosine pairs into
 jobs for the shared datapath. It holds one job slot per axis, issues the ready slot with the earliest
 deadline, runs the preparation of committed parameter sets in the gaps, and decides when a committed
-set is applied. It runs on the ungated clock ``clk_i`` and is reset by ``rst_ni``.
+set is applied. It keeps the active coefficient bank of every axis and follows each issued job to the
+write of its result into the modulator, where its deadline is judged. It runs on the ungated clock
+``clk_i`` and is reset by ``rst_ni``.
 
 Ports
 -----
@@ -1332,7 +1360,7 @@ Ports
    * - ``cfg``
      - ``sid_cfg_if.sched``
      - axis enables, references, active parameter sets, CFG words 40 to 47, commits; drives apply,
-       STATUS words 32 to 39, ``evt_overrun`` and ``evt_skipped``
+       ``coef_active``, ``coef_valid``, STATUS words 32 to 39, ``evt_overrun`` and ``evt_skipped``
    * - ``pm``
      - ``sid_pm_if.sched``
      - datapath enable, park stop and parked state; drives ``dp_request``
@@ -1344,13 +1372,13 @@ Ports
      - filter samples with settled and fault flags
    * - ``angle``
      - ``sid_angle_if.sched``
-     - sine and cosine results from the CORDIC, electrical speed
+     - sine and cosine results from the CORDIC with their event tags, electrical speed
    * - ``job``
      - ``sid_job_if.sched``
      - issued job; ``busy`` and ``done`` from the datapath
    * - ``vref``
      - ``sid_vref_if.sched``
-     - not used
+     - ``valid`` per axis, the write point of a job under a hysteresis law
    * - ``trip``
      - ``sid_trip_if.unit``
      - tripped, override and released per axis
@@ -1369,18 +1397,24 @@ inputs:
   first ``sample.valid[n]`` after the trigger. In asynchronous mode the slot has samples from the trigger
   on and uses the latest samples delivered by the bank, including any that arrive before the job is
   issued.
-* Sine and cosine pairs. A result with ``angle.res_axis`` equal to n is written into slot n as the park
-  pair or the output pair, according to ``angle.res_pair``.
+* Sine and cosine pairs. A result with ``angle.res_axis`` equal to n and ``angle.res_tag`` equal to the
+  tag of the axis's latest job event is written into slot n as the park pair or the output pair,
+  according to ``angle.res_pair``. A result with another tag belongs to an event that has been
+  replaced. It is dropped and changes nothing.
 
-A sample or pair that arrives in the trigger cycle belongs to the previous event and does not count for
-the new one. Sample and pair registers take every delivery, but only a triggered slot counts it.
+The scheduler counts the job events of every axis from reset, whether the axis is enabled or not, in
+the same way as the angle unit (see Event angles and CORDIC requests), so the latest event of an axis
+has the tag (number of earlier job events) modulo 4. A sample or pair that arrives in the trigger cycle
+belongs to the previous event and does not count for the new one. Sample registers take every
+delivery and pair registers every pair with the tag of the latest event, but only a triggered slot
+counts them.
 
 The slot is complete from the cycle after its last input arrived, and is checked in that cycle. It is
-skipped when any checked channel of its samples was not settled or was faulted when the samples were
-delivered. Channel c is checked when it is enabled (``AX_CTRL.CH_EN`` bit c) and bit c of
-``SCHED_CTRL.CH_IGNORE`` is clear. A skipped slot is
-emptied, the event is counted, and ``cfg.evt_skipped[n]`` pulses in the following cycle. A complete
-slot that passes the check is ready.
+skipped when the coefficients of the axis are not valid (see Preparation, banks and apply), or when
+any checked channel of its samples was not settled or was faulted when the samples were delivered.
+Channel c is checked when it is enabled (``AX_CTRL.CH_EN`` bit c) and bit c of
+``SCHED_CTRL.CH_IGNORE`` is clear. A skipped slot is emptied, the event is counted, and
+``cfg.evt_skipped[n]`` pulses in the following cycle. A complete slot that passes the check is ready.
 
 Job events of a disabled axis are ignored. A slot is emptied without a count while its axis is disabled
 and while ``pm.parked`` is high.
@@ -1400,7 +1434,7 @@ no job was issued in cycle c-1 and ``cfg.apply`` is low in cycles c and c-1. ``j
 cycle c+1 with every field valid in that cycle. A slot whose last input arrives in cycle a is ready in
 cycle a+1 and is issued in cycle a+2 at the earliest, or in cycle a+3 when the datapath clock has first
 to be enabled. The scheduler is work-conserving: a ready slot is picked in every cycle that meets these
-conditions, unless an apply is given instead (see Preparation and apply).
+conditions, unless an apply is given instead (see Preparation, banks and apply).
 
 ``pm.dp_request`` is high while a slot is ready, a preparation chunk is wanted or an apply reservation
 is held, unless ``pm.park_stop`` is high, and in every cycle with ``job.issue``, so the datapath clock
@@ -1417,10 +1451,14 @@ stays on until ``job.busy`` takes over.
      - slot number
    * - ``law``
      - ``PRM_MODE.law`` of the active set in the pick cycle
-   * - ``init``
+   * - ``init``, ``restart``
      - see Integrator flags
    * - ``hold``
      - ``trip.override[n]`` in the pick cycle
+   * - ``coef_bank``
+     - the active bank of the axis, ``cfg.coef_active[n]`` in the pick cycle
+   * - ``chunk``, ``prep_active``
+     - 0
    * - ``sample``
      - the four samples of the slot
    * - ``sin_park``, ``cos_park``, ``sin_out``, ``cos_out``
@@ -1438,11 +1476,33 @@ cases:
 
 * Refill. ``job_event[n]`` arrives while slot n is triggered and not being picked. The old inputs are
   dropped and the slot starts again for the new event.
-* Late. The time counter reaches the deadline of a triggered slot, or of an issued control job, and
-  ``job.done`` of that job has not come in an earlier cycle. This is counted once per job. A late slot
-  is still issued when it is ready, and an issued job always completes.
+* Late. The time counter reaches the deadline of a triggered slot, or of an issued control job whose
+  write point has not come in an earlier cycle. This is counted once per job. A late slot is still
+  issued when it is ready, and an issued job always completes.
 
 When both happen to one axis in one cycle, one pulse is given and both counters advance.
+
+The write point of a job is where its result reaches the modulator, and the next load point can take
+it only if it comes before the deadline:
+
+.. list-table::
+   :header-rows: 1
+
+   * - job
+     - write point
+   * - ``law`` ``LAW_PI`` or ``LAW_DEADBEAT``
+     - ``events.compares_ready[n]``, the compare write into the modulator's shadow
+   * - ``law`` ``LAW_HYST_VAR`` or ``LAW_HYST_LIM``
+     - ``vref.valid[n]``, the write of the switching references
+   * - ``hold`` set (no reference is written)
+     - ``job.done`` of the job
+
+A job of axis n is followed from its pick cycle. Writes of an axis are matched to its jobs in issue
+order, each to the oldest job still followed, and a write that finds no job is ignored. Up to two jobs
+per axis are followed, because a job can issue in the cycle after the previous job's ``done``, before
+that job's compares are written. A third job ends the following of the oldest, which has already been
+counted if it was late. Following ends for every job of the axis while it is disabled and while
+``pm.parked`` is high.
 
 Missed deadlines
 ----------------
@@ -1452,18 +1512,48 @@ issue of a control job of the axis clears the run. When the run reaches ``SCHED_
 ``fault.missed[n]`` pulses once. A limit of 0 disables the cause. The run is cleared while the axis is
 disabled or the block is parked.
 
-Preparation and apply
----------------------
+Preparation, banks and apply
+----------------------------
+
+Every axis has two banks of derived coefficients in the datapath and one active-bank bit in the
+scheduler, ``cfg.coef_active[n]``. Control jobs read the active bank and preparation jobs write the
+other one, so a set is prepared while the axis keeps running on the old one. The bit is 0 after reset.
 
 While ``cfg.commit_pending[n]`` is high the axis has a parameter set to prepare: the scheduler issues
-``SCHED_CTRL.PREP_CHUNKS`` jobs of kind ``JOB_PREPARE`` for the axis, one at a time. A chunk is picked
-only in a cycle with no ready slot, so preparation never delays a job by more than the one chunk that is
-already running. When several axes prepare at once the lowest axis number goes first. A preparation job
-carries its axis in ``job.axis``, with ``init`` and ``hold`` low.
+PREP_CHUNKS jobs of kind ``JOB_PREPARE`` for the axis (the constant ``PREP_CHUNKS`` of the package),
+one at a time, with ``job.chunk`` 0, 1, ..., PREP_CHUNKS - 1 in this order. A chunk is picked only in a
+cycle with no ready slot and no apply reservation. The datapath keeps a chunk busy for at most 16
+cycles, so preparation delays a job by at most the 16 cycles of the one chunk that is already running.
+A sequence that has started runs to its end before another axis starts one. Otherwise
+re-preparations (below) go first, and then the lowest axis number.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value at issue of a preparation job
+   * - ``kind``
+     - ``JOB_PREPARE``
+   * - ``axis``
+     - the axis being prepared
+   * - ``chunk``
+     - number of chunks already issued in the sequence
+   * - ``coef_bank``
+     - the inactive bank, the inverse of ``cfg.coef_active[n]`` in the pick cycle
+   * - ``prep_active``
+     - 1 in a re-preparation, 0 for a commit
+   * - ``law``
+     - ``PRM_MODE.law`` of the active set in the pick cycle
+   * - ``init``, ``hold``, ``restart``
+     - 0
+   * - other fields
+     - as for a control job of the axis, not used
 
 Once the chunks have all been issued, the set is applied by a one-cycle pulse on ``cfg.apply[n]``, in
 a cycle after one in which ``job.busy`` and ``job.issue`` were low, so no chunk or job is running when
-the active set changes:
+the active set changes. With the apply pulse in cycle t, the active-bank bit takes its new value in
+cycle t+2 together with the host's copy of the shadow set, so law, gains and derived coefficients
+change at the same clock edge:
 
 * With a job. When slot n is picked and none of the reasons below holds, the scheduler pulses apply
   instead of issuing. The host copies the shadow set in the following cycle, so the active set is new
@@ -1477,7 +1567,19 @@ the active set changes:
   condition is seen. No slot is picked in the cycle of apply and the cycle after.
 
 ``cfg.commit_pending[n]`` is ignored in the cycle of apply and the cycle after, while the host clears it.
+A commit that is dropped while it is prepared (a host reset) ends its sequence, and the next commit
+starts again at chunk 0. No chunk is issued while ``pm.park_stop`` is high, so a commit made during
+park is prepared and applied after the park has ended.
 
+A core reset clears both banks in the datapath and the coefficients-valid bit of every axis
+(``cfg.coef_valid[n]``, reset 0). From the first cycle after reset the scheduler prepares the active
+set of every axis again on its own: a sequence of PREP_CHUNKS chunks with ``prep_active`` high, which
+read the active set instead of the shadow set. In the first cycle after its last chunk in which
+``job.busy`` and ``job.issue`` are low, the active-bank bit flips and ``cfg.coef_valid[n]`` rises, with
+no apply pulse. The four axes take 4 x PREP_CHUNKS chunks in all, axis 0 first. While the
+coefficients of an axis are not valid, every complete slot of the axis is skipped, so no job runs and
+no compares load for it, and no commit of the axis is prepared or applied. A commit pending at that
+time is prepared after the re-preparation of its axis.
 Integrator flags
 ----------------
 
@@ -1488,12 +1590,19 @@ was not (a law change to PI by apply). An init request is raised by ``trip.relea
 cleared by the issue of a control job of the axis without hold. Jobs with hold therefore carry no init,
 and the first job after the override ends carries it.
 
+``job.restart`` marks the first job after an outage, in which the gates were off: it is set on a job
+with ``init`` when the axis has a restart request. A restart request is raised by the same causes as an
+init request except the law change (release of a trip after re-arm, a rising enable, the end of park
+and every cycle of override), is 1 after reset, and is cleared with the init request. A law change to
+PI by apply therefore gives ``init`` alone, and a job after an outage gives both.
+
 Latency measurement
 -------------------
 
-Each axis measures the cycles from ``sample.valid[n]`` to the next ``events.compares_ready[n]``: a
-``compares_ready`` in cycle r after a valid in cycle v gives r - v. A new valid before
-``compares_ready`` restarts the measurement, and a ``compares_ready`` without one is ignored. The last
+Each axis measures the cycles from ``sample.valid[n]`` to the next write point of the axis: a write
+in cycle r after a valid in cycle v gives r - v. The write point is ``events.compares_ready[n]``, or
+``vref.valid[n]`` when the last control job issued for the axis without hold had a hysteresis law. A
+new valid before the write restarts the measurement, and a write without one is ignored. The last
 and the largest values are kept, saturating at 0xFFFF. This is the figure compared with the block's
 latency target, which is stated for synchronous sampling. In asynchronous mode a timer job uses the
 latest vertex samples, so the figure also holds the wait from the vertex to the next timer tick.
@@ -1517,7 +1626,7 @@ Configuration
    * -
      -
      - [11:8]
-     - PREP_CHUNKS, preparation chunks per commit (0 to 15)
+     - reserved (the number of preparation chunks is fixed)
      - 0
    * -
      -
@@ -1592,24 +1701,39 @@ Status
      - init request
    * -
      -
-     - [11:8]
-     - preparation chunks issued for the pending commit
+     - [6]
+     - restart request
+   * -
+     -
+     - [7]
+     - active coefficient bank, as ``cfg.coef_active[n]``
+   * -
+     -
+     - [12:8]
+     - preparation chunks issued in the current sequence (commit or re-preparation)
+   * -
+     -
+     - [13]
+     - coefficients valid, as ``cfg.coef_valid[n]``
    * - 38, 39
      - \-
      - \-
      - read zero
 
-Every status word and counter is 0 after a core reset.
+After a core reset every counter is 0, and SCHED_STATE has only the init and restart requests set.
 
 Resets
 ------
 
-``rst_ni`` empties every slot, stops the tracking of a running job, clears the counters, the init
-requests and the preparation counts, and returns every output to its idle value (no issue, no apply, no
-pulse, ``dp_request`` low). The time counter restarts at 0. A core reset in the middle of a job leaves
-nothing to complete: the datapath is reset by the same signal. The scheduler has no register in the
-host reset domain. A host reset alone clears the axis enables and the pending commits at the host, so
-every slot is emptied and no apply is given, while counters keep their values.
+``rst_ni`` empties every slot, ends the following of every issued job, clears the counters, the event
+tags, the active-bank and coefficients-valid bits and the preparation counts, sets the init and
+restart requests, and returns every output to its idle value (no issue, no apply, no pulse,
+``dp_request`` low). The time counter restarts at 0. In the first cycle after reset the re-preparation
+of the active sets begins (see Preparation, banks and apply), so ``dp_request`` rises in that cycle. A
+core reset in the middle of a job leaves nothing to complete: the datapath is reset by the same
+signal. The scheduler has no register in the host reset domain. A host reset alone clears the axis
+enables and the pending commits at the host, so every slot is emptied and no apply is given, while
+counters keep their values.
 
 Assertions
 ----------
@@ -1620,9 +1744,20 @@ The bound checker ``sid_sched_checker`` states these properties:
   never comes in two consecutive cycles.
 * Every slot that becomes ready is issued exactly once, or counted as a refill overrun, or emptied by a
   disable or park, and a control job is issued only for a ready slot.
-* A skipped slot is never issued.
+* A skipped slot is never issued, and no control job is issued while the coefficients of its axis are
+  not valid.
+* Of the ready slots, none with a smaller slack, or an equal slack and a lower axis number, is passed
+  over outside an apply reservation. The slack is taken from the checker's own time counter and
+  deadlines, for every pair of slots, as in the formal proof, and the slack of a triggered slot stays
+  above -131069 cycles (the proof assumes it).
+* A ready slot is picked in every cycle that allows a pick, and waits at most seven free cycles.
+* A control job is issued only after both pairs with its event's tag have come, and its ``sin_park``,
+  ``cos_park``, ``sin_out`` and ``cos_out`` are the values of those pairs.
 * ``cfg.apply[n]`` is followed by no issue for two cycles.
-* A control job with hold has init low.
+* A control job with hold has init low, and one with restart has init high.
+* Control jobs read the active bank and preparation chunks write the other. Chunks of an axis come in
+  order from 0, with ``prep_active`` equal to the inverse of ``cfg.coef_valid[n]``, and an apply or a
+  rise of ``cfg.coef_valid[n]`` follows a whole sequence of PREP_CHUNKS chunks.
 
 Control datapath
 ================
@@ -1630,10 +1765,16 @@ Control datapath
 The control datapath (``sid_dp``) runs the current-control arithmetic of all four axes, one job at a
 time. A microcode sequencer steps the program selected by the job through a pipeline of two 18x18 signed
 multipliers and a two-stage adder-limiter. Operands come from a scratch file that a job owns while it
-runs, from the per-axis state file, from the job's inputs, from the active parameter set of the axis and
-from a constant table. The programs are fixed in a ROM and statically scheduled, so the datapath has no
-interlocks and every job of a program takes the same number of cycles. The unit runs on the gated
-datapath clock and is reset by ``rst_ni``.
+runs, from the per-axis state file, from the job's inputs, from the active parameter set of the axis,
+from the axis's derived coefficients and from a constant table. The programs are fixed in a ROM and
+statically scheduled, so the datapath has no interlocks and every job of a program takes the same number
+of cycles. The unit runs on the gated datapath clock and is reset by ``rst_ni``.
+
+There are four programs: the PI law, the deadbeat law, the hysteresis reference and the preparation of
+derived coefficients. A control job (``job.kind`` is ``JOB_CONTROL``) runs the program of ``job.law``:
+``LAW_PI`` the PI program, ``LAW_DEADBEAT`` the deadbeat program, ``LAW_HYST_VAR`` and ``LAW_HYST_LIM``
+the hysteresis-reference program. A preparation job (``JOB_PREPARE``) runs chunk ``job.chunk`` of the
+preparation program.
 
 Ports
 -----
@@ -1652,7 +1793,8 @@ Ports
      - core reset, synchronous, active low
    * - ``cfg``
      - ``sid_cfg_if.dp``
-     - active parameter sets (PRM words 3 to 31), CFG words 48 to 55; drives STATUS words 48 to 55
+     - active parameter sets ``prm`` (words 0 to 24), shadow sets ``prm_shadow`` (preparation),
+       ``coef_active``, CFG words 48 to 55; drives STATUS words 48 to 55 and ``dp_coef``
    * - ``pm``
      - ``sid_pm_if.dp``
      - operand isolation ``isolate_dp``; drives ``dp_busy``
@@ -1665,7 +1807,7 @@ Ports
        ``i_beta_ref``
    * - ``sw``
      - ``sid_switch_if.dp``
-     - measured on-times, not used by the PI program
+     - measured on-times ``ontime``, read by the hysteresis-reference program
    * - ``rec``
      - ``sid_record_if.dp``
      - one 128-bit record per control job
@@ -1717,10 +1859,14 @@ and the program fills the gaps with independent work.
 
 Every product is a wide multiply: operand A is a full 32-bit value and B an 18-bit mantissa, so no
 current, voltage or integrator is rounded to 18 bits inside a product. B is one of a PRM coefficient,
-a constant, a sine or cosine split into an upper 18-bit and a lower 14-bit part (two instructions
-together are exact), a Newton-Raphson seed, or a 32-bit value normalized to an 18-bit mantissa with an
-exponent (relative error at most 2^-18). Internal values are signed 32-bit with 26 fraction bits, so
+a derived coefficient word of the job's bank, a constant, a sine or cosine split into an upper 18-bit
+and a lower 14-bit part (two instructions together are exact), a Newton-Raphson seed, or a 32-bit value
+normalized to an 18-bit mantissa with an exponent (relative error at most 2^-17). Internal values are signed 32-bit with 26 fraction bits, so
 they lie in [-32, 32) per unit with a resolution of 2^-26. Every result saturates to that range.
+
+The preparation program also turns a 32-bit value into a coefficient word: the normalize stage
+rounds it to an 18-bit mantissa with an exponent, and the word {exponent, mantissa} passes the adder
+unchanged as the result.
 
 While ``pm.isolate_dp`` is high, while no program runs and on a slot that issues no instruction, the
 multiplier operands are zero. Isolation must therefore stay low while ``busy`` is high, because a job
@@ -1736,31 +1882,55 @@ The datapath latches every job field in the issue cycle. Counting the issue cycl
 
    * - event
      - PI program
-     - preparation
+     - deadbeat program
+     - hysteresis reference
+     - preparation chunk
    * - ``job.busy`` high
      - cycles 1 to 92
-     - cycles 1 to 4
-   * - first read of the active parameter set
+     - cycles 1 to 105
+     - cycles 1 to 56
+     - cycles 1 to 16
+   * - first read of the parameter set
      - cycle 2
-     - \-
+     - cycle 2
+     - cycle 2
+     - cycle 2
    * - ``vref.valid[axis]`` (not when ``job.hold`` is set)
      - cycle 84
+     - cycle 98
+     - cycle 26
      - \-
    * - ``job.done``, ``rec.valid`` and STATUS update
      - cycle 92
-     - cycle 4 (no record, no STATUS update)
+     - cycle 105
+     - cycle 56
+     - cycle 16 (no record, no STATUS update)
 
 ``done`` pulses in the last cycle in which ``busy`` is high, so the next job can issue in the cycle
-after ``done``. An issue while ``busy`` is high is ignored. ``pm.dp_busy`` equals ``job.busy``. The active parameter set is read only from cycle 2
-on, so a set applied together with the job is the one used. The integrator and last-voltage state of
-the axis is written at the latest at the end of the ``done`` cycle, before the next job can read it.
+after ``done``. An issue while ``busy`` is high is ignored. ``pm.dp_busy`` equals ``job.busy``. The
+parameter set is read only from cycle 2 on, so a set applied together with the job is the one used.
+The integrator and last-voltage state of the axis and the words of a coefficient bank are written at
+the latest at the end of the ``done`` cycle, before the next job can read them. A preparation job
+with ``job.chunk`` of PREP_CHUNKS or more writes nothing and completes like a chunk.
 
-A control job (``job.kind`` is ``JOB_CONTROL``) runs the program of ``job.law``. A preparation job
-(``JOB_PREPARE``) runs the preparation program, which for the PI law does no arithmetic and completes
-with ``done`` after four cycles. The deadbeat and hysteresis-reference programs have reserved places
-in the ROM (256 words: PI from word 0, deadbeat from 96, hysteresis reference from 192, preparation
-from 224) and are not yet built. A control job with ``job.law`` other than ``LAW_PI`` currently
-completes like a preparation job: it writes no voltage reference, record or STATUS word.
+Job flags
+---------
+
+The state of an axis consists of the integrators I_d, I_q and the last applied voltage U_d, U_q, in
+per unit. ``job.restart``, ``job.init`` and ``job.hold`` of a control job act on it as follows.
+
+* ``restart``: I and U of the axis are set to zero before the program reads them, in every law. The job
+  is then computed as a job from rest. A restart job of the PI law is not a preload job, even with
+  ``init`` set, so its output is the proportional and feedforward part with zero integrators.
+* ``init`` without ``restart``: under the PI law the job is a preload job (PI step 8). The deadbeat and
+  hysteresis-reference programs ignore it, because they use U as it is.
+* ``hold``: under the PI law the job is a preload job that leaves the integrators at the preload. In
+  every law a hold job leaves U unchanged and gives no ``vref.valid``, while its record and STATUS
+  update are made.
+
+A law change therefore needs no work in the datapath beyond the flags. The deadbeat and
+hysteresis-reference programs write U like the PI program, so a change to PI (with ``init``) starts
+from the voltage applied under the previous law, and a change to deadbeat predicts with it.
 
 Number formats and parameters
 -----------------------------
@@ -1769,13 +1939,21 @@ A coefficient word (``sid_coef_t``) has the value mant x 2^(exp-17), with mant t
 [17:0] and exp the signed 6-bit field [29:24]. A Q1.15 field has the value of its signed 16 bits divided
 by 2^15.
 
-.. list-table:: PRM words of the datapath (active set of each axis)
+.. list-table:: PRM words of the datapath
    :header-rows: 1
 
    * - word
      - name
      - field
      - meaning
+   * - 0
+     - ``PRM_MODE``
+     - [1:0], [3:2], [7]
+     - law, sample mode (preparation), ``ff_enable`` (PI)
+   * - 1
+     - ``PRM_PERIOD``
+     - [15:0] unsigned
+     - carrier period P in cycles (preparation)
    * - 3
      - ``PRM_VLIMIT``
      - [15:0] Q1.15
@@ -1811,11 +1989,11 @@ by 2^15.
    * - 17
      - ``PRM_R``
      - coefficient
-     - stator resistance, per unit (deadbeat)
+     - stator resistance R, per unit
    * - 18
      - ``PRM_LD``
      - coefficient
-     - d inductance Ld, per unit (feedforward and deadbeat)
+     - d inductance Ld, per unit
    * - 19
      - ``PRM_LQ``
      - coefficient
@@ -1827,7 +2005,7 @@ by 2^15.
    * - 21
      - ``PRM_TS``
      - coefficient
-     - sample interval, per unit (deadbeat)
+     - sample interval Ts, per unit
    * - 22
      - ``PRM_WSCALE``
      - coefficient
@@ -1836,15 +2014,110 @@ by 2^15.
      - ``PRM_VDC_MIN``
      - [15:0] Q1.15
      - lower guard Vmin of the DC-link voltage, per unit, 1/8 <= Vmin < 1
-   * - 24 to 31
-     - \-
-     - \-
-     - reserved for coefficients derived by the preparation program
+   * - 24
+     - ``PRM_HYST_SCALE``
+     - coefficient
+     - K_h, comparator counts per per-unit current (hysteresis reference)
 
-Bits outside the listed fields are ignored. ``PRM_MODE.ff_enable`` switches the cross-coupling
-feedforward on. The gains must make the DC-link reading (channel 3) positive in normal operation.
+Bits outside the listed fields are ignored. The control programs read the active set ``cfg.prm`` of
+the job's axis. ``PRM_MODE.ff_enable`` switches the cross-coupling feedforward of the PI law on. The
+gains must make the DC-link reading (channel 3) positive in normal operation.
 
 CFG words 48 to 55 have no fields and no effect.
+
+Coefficient banks
+-----------------
+
+Each axis has two banks of COEF_WORDS = 16 derived coefficient words, in coefficient format. A control
+job reads bank ``job.coef_bank`` of its axis, and a preparation chunk writes bank ``job.coef_bank`` of
+its axis, so the scheduler prepares a new set into the bank that the control jobs do not use.
+``cfg.dp_coef[n][w]`` is word w of bank ``cfg.coef_active[n]`` of axis n, and the host reads it as
+COEF0 to COEF15. A core reset clears both banks of every axis, so every word reads zero.
+
+Preparation program
+-------------------
+
+The preparation program derives the coefficients that need a division from one parameter set, by
+Newton-Raphson iterations on the multipliers from the seed tables, in PREP_CHUNKS = 8 chunks of 16 busy
+cycles. Chunk c of axis n reads ``cfg.prm_shadow[n]``, or ``cfg.prm[n]`` when ``job.prep_active`` is
+set, and writes bank ``job.coef_bank`` of axis n. The chunks of one preparation must run in the order 0
+to PREP_CHUNKS - 1 with the same bank and an unchanged parameter set. Control jobs and chunks of other
+axes may run between them, because the intermediate values are kept in the bank being prepared. Its
+words therefore hold intermediate values until the last chunk has completed, and then the values of
+the table below. Each bank's words are prepared for every committed set, whatever its law.
+
+Each reciprocal 1/x is formed from the seed y0 of x by y1 = y0 (2 - x y0) and y = y1' (2 - x y1'),
+where y1' is y1 rounded to an 18-bit mantissa. The program uses the internal values x_T = 16 Ts,
+x_d = Ld / (16 Ts), x_q = Lq / (16 Ts) and x_P = P / 2048, and forms 1/x_T, 1/x_d, 1/x_q and 1/x_P.
+
+.. list-table:: Derived coefficient words of a bank
+   :header-rows: 1
+
+   * - word
+     - name
+     - value
+   * - 0
+     - ``COEF_TS_LD``
+     - Ts / Ld
+   * - 1
+     - ``COEF_TS_LQ``
+     - Ts / Lq
+   * - 2
+     - ``COEF_GD_HI``
+     - G_d = Ld / Ts rounded to a coefficient word
+   * - 3
+     - ``COEF_GQ_HI``
+     - G_q = Lq / Ts rounded to a coefficient word
+   * - 4
+     - ``COEF_GD_LO``
+     - Ld / Ts - G_d, with G_d the value of word 2
+   * - 5
+     - ``COEF_GQ_LO``
+     - Lq / Ts - G_q, with G_q the value of word 3
+   * - 6
+     - ``COEF_RTS_LD``
+     - R Ts / Ld
+   * - 7
+     - ``COEF_RTS_LQ``
+     - R Ts / Lq
+   * - 8
+     - ``COEF_KA_D``
+     - R (2 - R Ts / Ld) - (Ld / Ts - G_d)
+   * - 9
+     - ``COEF_KA_Q``
+     - R (2 - R Ts / Lq) - (Lq / Ts - G_q)
+   * - 10
+     - ``COEF_KB_D``
+     - -Lq (2 - R Ts / Ld - R Ts / Lq)
+   * - 11
+     - ``COEF_KB_Q``
+     - Ld (2 - R Ts / Ld - R Ts / Lq)
+   * - 12
+     - ``COEF_KPSI``
+     - psi (2 - R Ts / Lq)
+   * - 13
+     - ``COEF_INV_INTERVAL``
+     - 1 / N, N the sample interval in cycles: 2P for sample modes SMP_ZERO and SMP_PERIOD, P for
+       SMP_BOTH, P / 2 for SMP_QUAD
+   * - 14
+     - ``COEF_INV_TS``
+     - 1 / Ts
+   * - 15
+     - \-
+     - zero
+
+The values are those of the parameter words (R, Ld, Lq, psi, Ts as coefficients, P and the sample mode
+of ``PRM_MODE``) in exact arithmetic. Words 2 and 3 are the gains rounded to 18-bit mantissas, and
+words 4 and 5 carry the remainder, so that G_d + word 4 equals Ld / Ts, and G_q + word 5 equals
+Lq / Ts, within 2^-20 relative. Words 2 and 3 are within 2^-16 of their values, relative. Words 8 and 9
+are within 2^-16 relative or 2^-20 absolute, whichever is larger, and every other word within 2^-16
+relative or 2^-24 absolute. Words 2 to 5, 8 and 9 are checked with the G_d and G_q read from
+words 2 and 3. A word of value zero reads 0x00000000, and the reserved bits of every word are zero.
+
+These bounds hold inside these ranges: 2^-9 <= Ts < 2, 1/2 <= Ld / Ts < 512, 1/2 <= Lq / Ts < 512,
+0 <= R < 8, 0 <= psi < 8, and 64 <= P. Outside them the words saturate or lose precision, and the
+program still completes with well-formed words. A set made for the PI law alone, with R, Ld, Lq, psi or
+Ts left zero, therefore gives words that only the deadbeat program would use.
 
 PI law
 ------
@@ -1852,8 +2125,8 @@ PI law
 The PI program computes the following values of axis n, in this order, from the job's samples s_c
 (``job.sample[c]``, integers), sines and cosines (``job.sin_park`` and the others divided by 2^30), speed
 (``job.omega`` divided by 2^40, turns per cycle) and references (``job.id_ref``, ``job.iq_ref`` as
-Q1.15). The state of the axis consists of the integrators I_d, I_q and the last applied voltage U_d,
-U_q, in per unit. A job with ``job.init`` or ``job.hold`` set is a preload job.
+Q1.15). A job with ``job.hold`` set, or with ``job.init`` set and ``job.restart`` clear, is a preload
+job. A job with ``job.restart`` set first clears I and U of the axis (see Job flags).
 
 1. Channels: x_c = g_c (s_c - o_c) for c = 0 to 3. The phase currents are i_a = x_0, i_b = x_1,
    i_c = x_2, and the DC-link voltage is Vdc = x_3.
@@ -1881,10 +2154,10 @@ U_q, in per unit. A job with ``job.init`` or ``job.hold`` set is a preload job.
 The integrators and voltages are values in per unit; the limit and the outputs are fractions of the
 DC-link voltage. The preload makes the first output of an init job equal the last applied voltage
 (as limited by the circle at the present DC-link voltage), and a hold job reproduces the preload at
-every sample without moving the integrators. Reset sets I and U of every axis to zero, so the first
-init job after reset starts from zero volts. After a trip, a disable or park the restart is therefore
-bumpless from the last voltage applied before the outage: the proportional term acts only on the
-change of the error from then on, and the integral term carries the correction.
+every sample without moving the integrators. Reset sets I and U of every axis to zero. The first job
+after an outage (trip release, axis enable, park exit, re-arm) carries ``restart``, so it starts from
+zero integrators and zero voltage, which is the voltage applied while the gates were off, and the loop
+settles as after a step from rest.
 
 Every value above is computed to within a few units of 2^-20 of the exact result, and a model
 follows the steps in real arithmetic without rounding or saturation. Newton-Raphson iterations from
@@ -1901,19 +2174,96 @@ The accuracy holds while every quantity and partial sum stays inside (-32, 32) p
 values, I, u, v, Kp_d id_ref + I_d, Kp_q iq_ref + I_q + w psi, and v_d^2 + v_q^2 must stay below 512.
 Beyond that range results saturate and no longer follow the model.
 
+Deadbeat law
+------------
+
+The deadbeat program predicts the currents at the next sample from the voltage being applied during
+the present interval and chooses the voltage that brings them to the references at the sample after
+that (the predictive controller of the current-controllers review, recast for a permanent-magnet rotor
+with one-step delay compensation). With the job's inputs and the state of the axis as in the PI law,
+and R, Ld, Lq, psi, Ts and W from the active set, it computes:
+
+1. Channels, DC-link guard, Clarke and Park: PI steps 1 to 4, giving V, i_d and i_q.
+2. Speed: w = W x omega. ``ff_enable`` is ignored.
+3. Prediction, with U the last applied voltage of the axis (zero after ``restart``):
+
+   i_d1 = i_d + (Ts / Ld) (U_d - R i_d + w Lq i_q)
+
+   i_q1 = i_q + (Ts / Lq) (U_q - R i_q - w Ld i_d - w psi)
+
+4. Voltage:
+
+   v_d = R i_d1 - w Lq i_q1 + (Ld / Ts) (id_ref - i_d1)
+
+   v_q = R i_q1 + w Ld i_d1 + w psi + (Lq / Ts) (iq_ref - i_q1)
+
+5. Normalization, circular limit and inverse Park: PI steps 10 to 12, giving k, m'_d, m'_q, v_alpha and
+   v_beta.
+6. Last voltage: U_d = v'_d, U_q = v'_q, except in a hold job, which leaves U unchanged.
+
+U is the limited voltage, so the prediction of the next job uses the voltage that is really applied
+when the circle limits. A model follows the steps in double precision with the parameter words' exact
+values. The program evaluates the same law in an equal form that uses the derived coefficients of the
+job's bank: the gains Ld / Ts and Lq / Ts multiply only id_ref - i_d and iq_ref - i_q, formed at 32 bits,
+and each gain is applied as the rounded word plus its remainder (words 2 to 5), so the prediction's
+rounding is not amplified by the gains. The voltage is summed at 1/8 of its value, so that a large
+step, whose voltage lies far outside the circle, is limited in its own direction. The normalization,
+limit and inverse Park are those of the PI program, with the same seeds and iterations, applied to two
+forms of the squared magnitude, one for a small voltage and one for a voltage above about 5 per unit,
+and the limit flag is set when k < 1. The last voltage U is formed from v and k without rounding k,
+because every error in U returns in the next job's voltage with a gain close to one.
+
+i_d, i_q, vd and vq (m'_d and m'_q) and v_alpha and v_beta are within 2 LSB of Q1.15 of the model when
+the bank holds the prepared words of the active set, the parameters lie in the ranges of the
+preparation program, L V >= 1/8, the channel values, U, w and the products of step 3 stay inside
+(-32, 32) per unit, v_d, v_q and every partial sum of step 4 stay inside (-256, 256), and the
+cross-coupling voltages |w Ld i_d| and |w Lq i_q| stay below V. The last condition bounds the rounding
+of the cross-coupling coefficients to 18-bit mantissas, whose error grows with these voltages against
+the normalizing V. Outside these conditions results saturate or lose accuracy and are not held to the
+model.
+
+Hysteresis reference
+--------------------
+
+Under the hysteresis laws the current loop is closed by the hysteresis path of the axis, and the
+datapath supplies its references and keeps the state that a change to another law starts from. With
+the job's inputs as in the PI law, the on-time counts t_k = ``sw.ontime[axis][k]`` of phases k = 0 to 2
+taken in the issue cycle, K_h from ``PRM_HYST_SCALE`` and 1/N from word 13 of the job's bank, the
+program computes:
+
+1. Channels, DC-link guard, Clarke and Park: PI steps 1 to 4, giving V, i_d and i_q.
+2. References in alpha and beta with the ``PAIR_OUT`` pair: r_alpha = id_ref cos_o - iq_ref sin_o,
+   r_beta = id_ref sin_o + iq_ref cos_o.
+3. Comparator counts: i_alpha_ref = floor(K_h r_alpha + 1/2) and i_beta_ref = floor(K_h r_beta + 1/2),
+   saturated to the signed 18-bit range [-131072, 131071].
+4. Duties of the last sample interval: d_k = t_k / N.
+5. Applied voltage as a fraction of V, by the Clarke constants of PI step 3: m_alpha = c1 d_0 - c2 (d_1
+   + d_2), m_beta = c3 (d_1 - d_2). The common part of the three duties drops out, as it does at the
+   motor.
+6. Park with the ``PAIR_PARK`` pair: m_d = m_alpha cos_p + m_beta sin_p, m_q = m_beta cos_p - m_alpha
+   sin_p.
+7. Last voltage: U_d = V m_d, U_q = V m_q, except in a hold job, which leaves U unchanged.
+
+``vref.valid[n]`` carries i_alpha_ref and i_beta_ref with ``vref.law[n]`` = ``job.law``, and
+``vref.v_alpha[n]`` and ``vref.v_beta[n]`` carry m_alpha and m_beta. The reported voltages vd and vq are
+m_d and m_q, and the limit flag is zero. i_alpha_ref and i_beta_ref are within 1 count of the model
+while K_h |r| stays below 2^17, and the Q1.15 outputs within 2 LSB, for 64 <= P and t_k <= N.
+
 Outputs
 -------
 
 Outputs round to Q1.15 by round half up (floor(x 2^15 + 1/2)) and saturate to [-32768, 32767].
-``vref.v_alpha[n]`` and ``vref.v_beta[n]`` carry v_alpha and v_beta of step 12, and
-``vref.law[n]`` takes ``job.law`` with them. ``vref.valid[n]`` pulses once per PI job, except a hold
-job, which leaves all three unchanged. ``vref.i_alpha_ref`` and ``vref.i_beta_ref`` belong to the hysteresis-reference program and stay
-zero.
+Under the PI and deadbeat laws ``vref.v_alpha[n]`` and ``vref.v_beta[n]`` carry v_alpha and v_beta, and
+``vref.law[n]`` takes ``job.law`` with them. The hysteresis-reference program writes the values given
+in its section. ``vref.valid[n]`` pulses once per control job, except a
+hold job, which leaves all three unchanged. ``vref.i_alpha_ref[n]`` and ``vref.i_beta_ref[n]`` are
+written only by the hysteresis-reference program and keep their values under the other laws.
 
 The reported currents are i_d and i_q. The reported voltages vd and vq are m'_d and m'_q, the limited
-voltage as a fraction of the guarded DC-link voltage V (after normalization and after the limit).
+voltage as a fraction of the guarded DC-link voltage V (after normalization and after the limit), or
+m_d and m_q under a hysteresis law. v_alpha and v_beta are the values sent on ``vref``.
 
-.. list-table:: STATUS words of axis n, updated at ``done`` of each PI job
+.. list-table:: STATUS words of axis n, updated at ``done`` of each control job
    :header-rows: 1
 
    * - word
@@ -1923,25 +2273,28 @@ voltage as a fraction of the guarded DC-link voltage V (after normalization and 
    * - 49
      - i_q, Q1.15 sign-extended
    * - 50
-     - vd (m'_d), Q1.15 sign-extended
+     - vd, Q1.15 sign-extended
    * - 51
-     - vq (m'_q), Q1.15 sign-extended
+     - vq, Q1.15 sign-extended
    * - 52
      - [15:0] v_alpha, [31:16] v_beta, Q1.15
    * - 53
      - V, the guarded DC-link voltage, 32 bits with 26 fraction bits
    * - 54
      - flags: [0] limit active (k < 1), [1] DC-link guard active (Vdc < Vmin), [2] init, [3] hold,
-       [5:4] law
+       [5:4] law, [6] restart
    * - 55
-     - number of completed PI jobs of the axis, wrapping at 2^32
+     - number of completed control jobs of the axis, every law and hold jobs included, wrapping at
+       2^32
 
 Record
 ------
 
-``rec.valid`` pulses for one cycle with ``job.done`` of every control job that runs the PI program,
-whatever the axis. The datapath does not see the capture selection of ``AX_CTRL``, so the capture
-buffer keeps the records of the selected axes and drops the others.
+``rec.valid`` pulses for one cycle with ``job.done`` of every control job, whatever the law and the
+axis, hold jobs included. A preparation job gives no record. The datapath does not see the capture
+selection of ``AX_CTRL``, so the capture buffer keeps the records of the selected axes and drops the
+others. The job count of the record is the count of STATUS word 55 after the job, so the records of an
+axis carry consecutive counts and a missing or repeated job shows as a gap or a repeat.
 
 .. list-table:: Record fields
    :header-rows: 1
@@ -1953,9 +2306,9 @@ buffer keeps the records of the selected axes and drops the others.
    * - [31:16]
      - i_q, Q1.15
    * - [47:32]
-     - vd (m'_d), Q1.15
+     - vd, Q1.15
    * - [63:48]
-     - vq (m'_q), Q1.15
+     - vq, Q1.15
    * - [79:64]
      - sine of the Park angle, Q1.15 (``job.sin_park`` rounded, saturated)
    * - [95:80]
@@ -1966,21 +2319,423 @@ buffer keeps the records of the selected axes and drops the others.
      - law
    * - [103:100]
      - flags as STATUS word 54 bits [3:0]
-   * - [111:104]
+   * - [104]
+     - restart
+   * - [111:105]
      - zero
    * - [127:112]
-     - number of completed PI jobs of the axis, low 16 bits, including this one
+     - number of completed control jobs of the axis, low 16 bits, including this one
 
 Reset
 -----
 
 A core reset stops a running program without ``done``, clears ``busy``, the scratch file, the state of
-every axis (I and U), the STATUS words, the record and the voltage references. Because the scheduler is
-reset with the datapath, no job is lost that was still expected to complete. The datapath accepts an
-issue in the first cycle after reset.
+every axis (I and U), both coefficient banks of every axis, the STATUS words, the job counts, the record
+and the voltage and current references. Because the scheduler is reset with the datapath, no job is lost
+that was still expected to complete. The datapath accepts an issue in the first cycle after reset.
 
 A host reset alone does not reach the datapath. A job that runs across it completes normally, with the
 parameter words that it reads after the host has returned them to their reset values.
+
+Hysteresis fast path
+====================
+
+Each axis has one hysteresis path (``sid_hyst``, parameter ``AXIS``) in its gated axis clock. It runs
+the space-vector hysteresis controller of the current-controllers review, sections III.A and III.B, on
+the axis's comparator-filter values without the datapath. It forms the alpha and beta current errors
+against the latest references written by the datapath, passes them through three-level comparators,
+picks a voltage vector from the switching table and hands the three switching states to the modulator,
+which uses them in place of its compares while a hysteresis law is in use there. A minimum dwell time
+and a switching-rate limit restrict every change of the switching state. The path never waits for the
+datapath: it uses whatever reference is in its register, also while the datapath serves other axes.
+
+PRM_MODE.law of the active set selects the form. LAW_HYST_VAR is the variable-frequency form, which may
+change the switching state after every comparator-filter output. LAW_HYST_LIM is the limited-switching
+form, which uses sign comparators (both bands taken as zero) and changes the switching state only at
+the axis's sample events.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction or modport
+     - use
+   * - ``clk_i``
+     - in
+     - gated clock of the axis, ``clk_axis[AXIS]``
+   * - ``rst_ni``
+     - in
+     - core reset, synchronous, active low
+   * - ``cfg``
+     - ``sid_cfg_if.hyst``
+     - active set ``prm`` (PRM_MODE.law and words 25 to 27); drives STATUS words 56 to 63
+   * - ``comp``
+     - ``sid_comp_if.hyst``
+     - ``valid``, ``value`` of the phase channels 0 to 2
+   * - ``vref``
+     - ``sid_vref_if.hyst``
+     - ``valid``, ``law``, ``i_alpha_ref``, ``i_beta_ref`` from the datapath
+   * - ``events``
+     - ``sid_event_if.hyst``
+     - ``sample_event``
+   * - ``sw``
+     - ``sid_switch_if.hyst``
+     - ``hyst_active`` from the modulator; drives ``valid`` and ``state``
+   * - ``trip``
+     - ``sid_trip_if.unit``
+     - ``override``
+
+The module drives only index ``AXIS`` of each interface array. Cycles below are cycles of the axis
+clock. The path sees no cycle while its clock is stopped, and every input it uses is quiet then.
+
+Units and Clarke transformation
+-------------------------------
+
+The path computes in comparator counts, the unit of ``comp.value``, which is already taken relative to
+the filter's mid-scale (the bank subtracts floor(Rc^N / 2)). The references are in the same counts: the
+hysteresis-reference program of the datapath scales the per-unit alpha and beta references by
+PRM_HYST_SCALE (word 24, comparator counts per per-unit current) and writes them as signed 18-bit
+integers (``sid_hyst_ref_t``).
+
+With va, vb and vc the values of channels 0, 1 and 2 of a comparator output, the Clarke transformation
+on constants is, in integers (``>>>`` is an arithmetic shift, rounding towards minus infinity):
+
+  s_alpha = 2 va - vb - vc,  i_alpha = (21845 s_alpha + 2^15) >>> 16
+
+  s_beta = vb - vc,  i_beta = (37837 s_beta + 2^15) >>> 16
+
+21845 / 2^16 stands for 1/3 and 37837 / 2^16 for 1/sqrt(3), so i_alpha and i_beta are the alpha and
+beta currents with any common-mode part of the three channels removed. They span -21845 to 21845 and
+-18919 to 18919. The errors are
+
+  e_alpha = r_alpha - i_alpha,  e_beta = r_beta - i_beta
+
+with r_alpha and r_beta the reference register, computed exactly (19 bits, no saturation).
+
+Reference register
+------------------
+
+In every cycle in which ``vref.valid[AXIS]`` is high and ``vref.law[AXIS]`` is LAW_HYST_VAR or
+LAW_HYST_LIM, the register takes ``vref.i_alpha_ref[AXIS]`` and ``vref.i_beta_ref[AXIS]``, which it
+shows from the next cycle. A write under PI or deadbeat leaves it unchanged. A core reset clears it,
+and nothing else does, so after a trip or a law change the path uses the old reference until the
+datapath writes a new one.
+
+Comparators, selection and switching table
+------------------------------------------
+
+Each error goes through a three-level comparator with the half-band h (BAND_ALPHA or BAND_BETA under
+LAW_HYST_VAR, 0 under LAW_HYST_LIM). The comparator keeps its level L (-1, 0 or +1) from its previous
+evaluation, and the new level is the first that applies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - condition
+     - new level
+   * - e > h
+     - +1
+   * - e < -h
+     - -1
+   * - previous level +1 and e > 0
+     - +1
+   * - previous level -1 and e < 0
+     - -1
+   * - otherwise
+     - 0
+
+A level therefore leaves 0 when the error leaves the band and returns to 0 when the error crosses
+zero. With h = 0 it is the sign of the error, which is the sign comparator of section III.B.
+
+The selection bit S is 1 when the phase-b error of the error vector (e_alpha, e_beta) is smaller in
+magnitude than its phase-c error, the \|delta i_b\| < \|delta i_c\| test of section III.A. Since
+delta i_b^2 - delta i_c^2 = -sqrt(3) e_alpha e_beta, S is computed exactly from the signs: S is 1 when
+e_alpha and e_beta are both non-zero and of the same sign, and 0 otherwise (a tie gives 0).
+
+The switching table gives the state (Sa, Sb, Sc) of phases a, b and c, 1 requesting the high side. It
+picks the active vector that drives the current error towards zero: the alpha and beta components of
+the vector have the signs of the levels, and where the beta level alone is set, S picks the vector
+whose alpha component has the sign of e_alpha.
+
+.. list-table::
+   :header-rows: 1
+
+   * - L_alpha
+     - L_beta
+     - S
+     - state (Sa Sb Sc)
+   * - +1
+     - +1
+     - any
+     - 110
+   * - +1
+     - 0
+     - any
+     - 100
+   * - +1
+     - -1
+     - any
+     - 101
+   * - 0
+     - +1
+     - 1
+     - 110
+   * - 0
+     - +1
+     - 0
+     - 010
+   * - 0
+     - 0
+     - any
+     - zero vector
+   * - 0
+     - -1
+     - 1
+     - 001
+   * - 0
+     - -1
+     - 0
+     - 101
+   * - -1
+     - +1
+     - any
+     - 010
+   * - -1
+     - 0
+     - any
+     - 011
+   * - -1
+     - -1
+     - any
+     - 001
+
+The zero vector is resolved against the present switching state Q when the change is decided: it is 111
+when at least two phases of Q are high and 000 otherwise, so that at most one phase switches into it.
+The table value with the zero vector resolved is the target T.
+
+Evaluation pipeline
+-------------------
+
+An evaluation starts in every cycle t in which ``comp.valid[AXIS]`` is high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - step
+   * - t
+     - ``comp.value[AXIS][0..2]`` are read
+   * - t + 3
+     - the errors use the reference register as it is in this cycle (written by a ``vref.valid`` in
+       cycle t + 2 or earlier)
+   * - end of t + 4
+     - new levels and S are registered as the candidate, when the path is armed in cycles t + 3 and
+       t + 4; otherwise the evaluation is dropped and the levels are not changed
+   * - t + 5
+     - the candidate is visible; under the variable form the state may change at the end of this cycle
+   * - t + 6
+     - earliest cycle with the new ``sw.state``
+
+The candidate holds until the next evaluation. Comparator outputs of one axis are at least 8 x 16
+cycles apart, so evaluations never overlap.
+
+Switching state
+---------------
+
+The path drives ``sw.valid[AXIS]`` high in every cycle in which it is armed and ``sw.state[AXIS]`` with
+the switching state Q, bit k for phase k. While it is not armed ``valid`` is low and Q is 000. Q changes
+to T at the end of a cycle c (it shows T from cycle c + 1) when all of these hold in cycle c:
+
+* the path is armed and not disarmed in this cycle, and a candidate exists since it was armed;
+* T differs from Q;
+* the form allows it: under the variable form in any cycle, under the limited form only when
+  ``events.sample_event[AXIS]`` is high in cycle c;
+* the dwell time has passed: c - c0 >= DWELL, c0 being the cycle of the previous change since the path
+  was armed (no previous change passes);
+* a token is available, or RATE_PERIOD is 0.
+
+A candidate that cannot be applied stays pending. Under the variable form it is applied in the first
+later cycle in which the conditions hold, unless a newer evaluation has replaced it. Under the limited
+form it waits for a later sample event, and an event that finds the limits closed changes nothing.
+
+Two changes of Q at the ends of cycles c1 < c2 therefore satisfy c2 - c1 >= DWELL, so each switching
+state is shown for at least DWELL cycles (DWELL of 0 or 1 allows a change in every cycle).
+
+Switching-rate limit
+--------------------
+
+The rate limit is a token bucket of capacity B = BURST (0 taken as 1). While the path is armed, a
+refill counter K runs: in each cycle, when K >= RATE_PERIOD - 1 it returns to 0 and one token is added,
+and otherwise it counts up. Each change of Q spends one token. In one cycle the bucket becomes
+min(B, tokens - spent + added), and a change needs at least one token at the start of its cycle.
+Tokens are never negative, so the number of changes of Q in any W consecutive cycles is at most
+B + ceil(W / RATE_PERIOD). A RATE_PERIOD of 0 disables the limit: no token is needed or spent, the
+bucket stays full and K stays 0. When the path is not armed, the bucket is full (B tokens) and K is 0.
+
+Arming and inactive states
+--------------------------
+
+The path is armed from the cycle after a cycle w in which ``vref.valid[AXIS]`` is high with a
+hysteresis law and the path is not disarmed. It stays armed until it is disarmed, at the end of any
+cycle in which
+
+* ``trip.override[AXIS]`` is high (the axis is tripped, disabled or the block is parked), or
+* the active law is PI or deadbeat and ``sw.hyst_active[AXIS]`` is low (the modulator no longer uses
+  hysteresis states).
+
+Disarming wins over arming and over a change in the same cycle. At the end of the disarming cycle Q
+becomes 000, both levels 0, the candidate is dropped, the dwell is satisfied and the bucket is full, so
+the next arming starts as after reset. A path that is not armed evaluates nothing and leaves Q at 000.
+
+After a change from a hysteresis law to PI or deadbeat, the path therefore keeps switching with its
+last reference until the modulator takes the first compares of the new law, and stops in the cycle
+after. After a change to a hysteresis law it starts with the first reference of the new law, and the
+modulator takes its states from the load point of that reference (see the Modulator section).
+
+The form in use is taken from the active law in every cycle in which it is LAW_HYST_VAR or
+LAW_HYST_LIM, and held otherwise. It resets to the variable form. Because the active set changes only
+at a loop boundary, so do the form, the bands, the dwell and the rate limit. A new BURST below the
+tokens held cuts the bucket to B in the cycle it applies.
+
+Parameter words
+---------------
+
+Words 25 to 27 of the parameter set are shadowed, committed and applied with the rest of the set.
+Words 28 to 31 are reserved. PRM_HYST_SCALE (word 24) is used by the datapath.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - name
+     - bits
+     - field
+   * - 25
+     - PRM_HYST_BAND
+     - [15:0]
+     - BAND_ALPHA, half-band h of the alpha comparator in counts, unsigned
+   * -
+     -
+     - [31:16]
+     - BAND_BETA, half-band h of the beta comparator in counts, unsigned
+   * - 26
+     - PRM_HYST_DWELL
+     - [15:0]
+     - DWELL, minimum cycles between two changes of the switching state
+   * - 27
+     - PRM_HYST_RATE
+     - [15:0]
+     - RATE_PERIOD, cycles per token; 0 disables the rate limit
+   * -
+     -
+     - [23:16]
+     - BURST, bucket capacity in changes; 0 is taken as 1
+
+CFG words 56 to 63 of each axis are reserved for the hysteresis path and read zero.
+
+Status
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - name
+     - bits
+     - field
+   * - 56
+     - HYST_STATE
+     - [2:0]
+     - Q, switching state of phases 0 to 2
+   * -
+     -
+     - [3]
+     - ARMED
+   * -
+     -
+     - [4]
+     - LIMITED, the form in use is LAW_HYST_LIM
+   * -
+     -
+     - [5]
+     - CANDIDATE, an evaluation since the path was armed
+   * -
+     -
+     - [9:8], [11:10]
+     - L_alpha, L_beta of the candidate, two's complement (01 is +1, 11 is -1)
+   * -
+     -
+     - [12]
+     - S of the candidate
+   * -
+     -
+     - [23:16]
+     - tokens in the bucket
+   * - 57
+     - HYST_CURRENT
+     - [15:0], [31:16]
+     - i_alpha, i_beta of the latest evaluation, signed counts
+   * - 58
+     - HYST_REF_ALPHA
+     - [31:0]
+     - r_alpha, sign-extended
+   * - 59
+     - HYST_REF_BETA
+     - [31:0]
+     - r_beta, sign-extended
+   * - 60
+     - HYST_ERROR
+     - [15:0], [31:16]
+     - e_alpha, e_beta of the latest evaluation, saturated to -32768..32767
+   * - 61
+     - HYST_COUNT
+     - [15:0]
+     - CHANGES, changes of Q (wraps)
+   * -
+     -
+     - [31:16]
+     - HELD, decision points at which T differed from Q and the dwell or the rate limit held the change
+       back (wraps). A decision point is a sample event under the limited form, and the first cycle
+       of each new candidate under the variable form.
+   * - 62, 63
+     - \-
+     - \-
+     - read 0
+
+Words 57 and 60 take the values of every evaluation, armed or not. Every status field is reset to zero
+by a core reset, except the tokens, which read the capacity B of the active set whenever the path is
+not armed or RATE_PERIOD is 0.
+
+Reset
+-----
+
+A core reset clears the reference register, the pipeline, the levels and the candidate, disarms the
+path (``sw.valid`` low, Q = 000), fills the bucket, satisfies the dwell and clears the counters. The
+power manager keeps the axis clock running during reset. A host reset alone returns the active set to
+zero (law PI) and clears the axis enable, so the path disarms through ``trip.override`` and the law.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - reference write and an evaluation
+     - the evaluation uses the register of its cycle t + 3; a write in cycle t + 2 or earlier counts
+   * - arming and disarming in one cycle
+     - the path stays disarmed
+   * - a change and a disarm in one cycle
+     - Q becomes 000 and the change is not counted
+   * - a change and a token refill in one cycle
+     - both count: the bucket becomes min(B, tokens - 1 + 1)
+   * - sample event and a new candidate under the limited form
+     - the event uses the candidate visible in its cycle; one written at the end of the event's cycle
+       waits for the next event
 
 Modulator
 =========
@@ -2025,7 +2780,7 @@ Ports
      - ``current_pos``, ``current_neg`` per phase, for dead-time compensation
    * - ``sw``
      - ``sid_switch_if.pwm``
-     - switching states of the hysteresis path; drives ``ontime`` and ``ontime_valid``
+     - switching states of the hysteresis path; drives ``hyst_active``, ``ontime`` and ``ontime_valid``
    * - ``trip``
      - ``sid_trip_if.unit``
      - ``released``
@@ -2055,7 +2810,8 @@ vertex sets the length of the rising half that starts there, and a new P taken a
 that vertex the carrier value of the new P. P comes from three places, in this priority:
 
 #. The PERIOD latched with the compares (see Reference stage) takes effect at the vertex at which the
-   compares are transferred, or under immediate load at the first vertex after the transfer.
+   compares are transferred. Compares whose PERIOD differs from P are transferred only at a zero
+   vertex (see Load points), so P changes only there while the gates run.
 #. While ``gate.running`` is low, P takes the active PRM_PERIOD at every zero vertex.
 #. Otherwise P holds.
 
@@ -2063,10 +2819,15 @@ After reset and on every ``cfg.restart`` pulse (the four modulators see the same
 restarts at its programmed phase CFG_PWM_PHASE: the cycle after the reset ends, or after the cycle
 with ``restart`` high, has x = PHASE. A PHASE of 2P or more restarts at x = 0. At reset P is the
 active PRM_PERIOD, and at a restart P holds, also when the carrier restarts at a vertex. A PERIOD that
-would have taken effect there waits for the next vertex, and rule 2 waits for the next zero vertex. A
-quarter-period stagger of four axes with P = 1000 is PHASE = 0, 500, 1000 and 1500. A restart moves the
-carrier of a running axis and can shorten one pulse, so it is meant to be issued while the axes are
-disabled.
+would have taken effect there waits for the next zero vertex, as does rule 2. A quarter-period stagger
+of four axes with P = 1000 is PHASE = 0, 500, 1000 and 1500.
+
+A restart moves the carrier of a running axis without cutting a pulse. Under a compare law every
+started phase holds its switching state from the first cycle after the ``restart`` cycle until the
+carrier reaches an edge into that state (x = c on the rising half for a low state, x = 2P - c on the
+falling half for a high state, c being the compare in use), or at once when c is 0 or at least P and
+the state matches it. From there the phase follows the carrier again, so the held pulse lasts until a
+whole pulse of the carrier has passed. A phase takes no new compare while it holds.
 
 Compares and gate requests
 --------------------------
@@ -2080,12 +2841,18 @@ so the high side is requested for 2c cycles per period, centred on the start of 
 is 0% (never high) and any c >= P is 100% (always high). In hysteresis law (below) the switching
 state is the latest ``sw.state[AXIS][k]`` instead.
 
-The dead-time stage turns the switching state s into gate requests. With DT_HIGH and DT_LOW from
-CFG_PWM_DEAD, ``gate.request[AXIS][2k]`` (high side) in cycle t+1 is high when s was high in every cycle
-from t - DT_HIGH to t, and ``gate.request[AXIS][2k+1]`` (low side) in cycle t+1 is high when s was low in
-every cycle from t - DT_LOW to t. The off-to-on gap between the two requests of a leg is therefore
-exactly DT_HIGH cycles before a high-side turn-on and DT_LOW cycles before a low-side turn-on, and a
-dead time of 0 switches both in the same cycle. The gate stage adds one register, so ``gate_o`` in cycle
+The dead-time stage turns the switching state s into gate requests. Each phase has its own dead times
+in use. When a phase takes a compare (see Load points), DT_HIGH and DT_LOW latched with it become the
+phase's next dead times, and these come into use at the next edge of s, in the cycle of the edge. A new
+CFG_PWM_DEAD therefore acts on a phase from the first edge after it took the first compares computed for
+it, and a turn-on delay under way keeps the dead time it started with. With D_H and D_L the dead times
+in use in cycle t, ``gate.request[AXIS][2k]``
+(high side) in cycle t+1 is high when s is high in cycle t and either it was high in cycle t or s was
+high in every cycle from t - D_H to t. ``gate.request[AXIS][2k+1]`` (low side) follows the same rule
+with s low and D_L. A request that is on therefore stays on while s holds, also when its dead time
+grows. The off-to-on gap between the two requests of a leg is exactly D_H cycles before a high-side
+turn-on and D_L cycles before a low-side turn-on, and a dead time of 0 switches both in the same
+cycle. The gate stage adds one register, so ``gate_o`` in cycle
 t+2 follows the carrier in cycle t. Both requests of a phase are low while the phase is not started (see
 Gate enable).
 
@@ -2093,8 +2860,11 @@ Reference stage
 ---------------
 
 In the cycle v in which ``vref.valid[AXIS]`` is high the stage samples ``v_alpha``, ``v_beta``, ``law``,
-the active PRM_PERIOD (clamped to 16 or more, written P' below) and ``comp.current_pos`` and
-``current_neg`` of the axis. The compares are computed in integers with 17 fraction bits
+the active PRM_PERIOD (clamped to 16 or more, written P' below), ``comp.current_pos`` and
+``current_neg`` of the axis, and DT_HIGH, DT_LOW, MIN_PULSE and AMOUNT from the CFG words. It also
+samples the loaded settings: DT_HIGH, DT_LOW and MIN_PULSE of the last transfer when ``running`` is high
+in cycle v, and the values just sampled from the CFG words otherwise (old values DT_HIGH0, DT_LOW0 and
+MIN0 below). The compares are computed in integers with 17 fraction bits
 (a1, a2 are v_alpha and v_beta as 16-bit signed integers, ``>>>`` is an arithmetic shift, which rounds
 towards minus infinity):
 
@@ -2112,17 +2882,21 @@ towards minus infinity):
      - c = (d P' + 2^16 + e AMOUNT 2^17) >>> 17, limited to 0..P'; e = +1 when ``current_pos`` of the
        phase was high, -1 when only ``current_neg`` was high, 0 otherwise
    * - minimum pulse
-     - if 0 < c and 2c < DT_HIGH + MIN_PULSE then c = 0; otherwise, if c < P' and
-       2 (P' - c) < DT_LOW + MIN_PULSE then c = P'
+     - if 0 < c and 2c < LH then c = 0; otherwise, if c < P' and 2 (P' - c) < LL then c = P', with
+       LH = max(DT_HIGH + MIN_PULSE, DT_HIGH0 + 2 MIN_PULSE - MIN0) and
+       LL = max(DT_LOW + MIN_PULSE, DT_LOW0 + 2 MIN_PULSE - MIN0)
 
 The minimum-pulse test uses the widths the gates will show: a high-side pulse is 2c - DT_HIGH cycles
-and a low-side pulse 2(P' - c) - DT_LOW cycles. AMOUNT is in compare counts, one count moving each
-edge by one cycle. DT_HIGH, DT_LOW, MIN_PULSE and AMOUNT are read during the computation and must not be
-changed while a reference is in the stage. The scaling uses one 16 x 18 multiplier for the three phases,
+and a low-side pulse 2(P' - c) - DT_LOW cycles. When the settings change, a pulse in progress when a
+phase takes the new compare is formed by the old turn-on (half at least (DT0 + MIN0) / 2, turned on
+after DT0) and the new turn-off, and the second term of LH and LL sizes the new half so that such a pulse
+is still MIN_PULSE wide. While the settings hold, both terms are equal. AMOUNT is in compare counts, one
+count moving each edge by one cycle. The scaling uses one 16 x 18 multiplier for the three phases,
 one product per cycle. The multiplier has two pipeline stages: the first forms the products with the low
 and the high byte of P', the second adds them.
 
-The three compares, P' and the law are written into the shadow at the end of cycle v+9, and
+The three compares, P', the law, DT_HIGH, DT_LOW and MIN_PULSE are written into the shadow at the end
+of cycle v+9, and
 ``event.compares_ready[AXIS]`` is high in cycle v+10. A new valid may come every three cycles. A second
 result before the shadow is transferred replaces the first.
 
@@ -2151,6 +2925,11 @@ cycle before, it held compares that had not been transferred (``compares_ready``
 counts) and ``running`` was not being cleared (see Gate enable). Compares ready in cycle r therefore load
 at a load point in cycle r+1 at the earliest, and under immediate load in cycle r+1.
 
+Compares whose P' differs from the P in use are the exception: they are transferred only into a zero
+vertex (not a restart cycle), whatever the load mode, and ``load_point`` does not mark that transfer.
+At a zero vertex the pulse that spans the change is a high pulse of c cycles on each side, which does not
+depend on P, and the low pulse that follows lies wholly in the new period.
+
 A transfer sets each phase's target. A phase takes its target as the compare in use in the first cycle,
 from the transfer on, in which one of these holds:
 
@@ -2161,13 +2940,22 @@ from the transfer on, in which one of these holds:
 
 A phase that took its target by the second rule takes no other target before the next vertex. In the
 usual case (the new pulse overlaps the old one at the vertex) every phase takes its target at the
-load point. Under these rules no phase makes more than one edge in a half period, and no gate pulse
-narrower than MIN_PULSE appears, under every load mode, as long as PERIOD, DT_HIGH, DT_LOW and MIN_PULSE
-stay unchanged and MIN_PULSE plus either dead time is at most P. A target replaced by a newer transfer
-before it was taken is never used.
+load point. A phase also takes the dead times of its target when it takes the target, for use from its next edge.
+Under these rules
+no phase makes more than one edge in a half period, and no gate pulse narrower than MIN_PULSE appears,
+under every load mode and across a change of PERIOD, DT_HIGH, DT_LOW or MIN_PULSE or a restart, as long
+as MIN_PULSE plus either dead time is at most P and the settings change at most once between two
+transfers. A pulse that spans a change of MIN_PULSE is at least the smaller of the old and new value
+wide. A target replaced by a newer transfer before it was taken is never used.
 
 The law latched with the compares takes effect at the transfer: LAW_HYST_VAR and LAW_HYST_LIM select
-the hysteresis switching states, LAW_PI and LAW_DEADBEAT the compares.
+the hysteresis switching states, LAW_PI and LAW_DEADBEAT the compares. A change from a compare law to
+hysteresis therefore takes effect at the load point of the first reference written under the hysteresis
+law (the datapath writes it with ``vref.valid``, and its compares are computed and transferred like any
+other), and a change back at the load point of the first compares computed under the new law. While
+hysteresis is in use every target is taken at once. At the transfer that ends hysteresis every phase
+takes its target at once and holds its switching state as after a restart (see Carrier), and a phase
+whose compare is 0 or at least P but whose state differs is released at the next vertex.
 
 Gate enable
 -----------
@@ -2192,7 +2980,8 @@ hold, and a run of sample events without an issued job is a trip cause of protec
 
 After ``running`` rises each phase starts separately, so that its first pulse and gap are whole. With
 c its compare in use, a phase starts in the first cycle with ``running`` high that is the cycle
-x = 2P - c, for 0 < c < P, or a vertex, for c = 0 or c >= P. Under a hysteresis law it starts at once. Its requests stay
+x = 2P - c for 0 < c < P, the zero vertex for c = 0, or the period vertex for c >= P, which is
+where a high or low stretch of the carrier begins. Under a hysteresis law it starts at once. Its requests stay
 low until then, and its dead-time history counts from the cycles before, so a high-side pulse that
 starts the phase is delayed by DT_HIGH as usual.
 
@@ -2249,7 +3038,10 @@ Hysteresis law and on-time measurement
 --------------------------------------
 
 The modulator keeps the latest ``sw.state[AXIS]``, taken in each cycle with ``sw.valid[AXIS]`` high.
-Under a hysteresis law it is the switching state of the three phases, ahead of the dead-time stage.
+Under a hysteresis law it is the switching state of the three phases, ahead of the dead-time stage, so
+the dead time, the gate stage's guard and every override apply to it as to the compares.
+``sw.hyst_active[AXIS]`` is high while the law latched with the last transfer is a hysteresis law
+(PWM_CARRIER bit 21); it is low after reset.
 
 In every law, each phase counts the cycles in which its switching state is high. At the end of each
 ``sample_event`` cycle the three counts (saturating at 65535) go to ``sw.ontime[AXIS][k]``, which then
@@ -2310,8 +3102,8 @@ Status
    * - 40
      - PWM_CARRIER
      - [15:0], [16], [17], [20:18], [21], [22]
-     - carrier value; 1 on the rising half; ``running``; phases started; hysteresis law in use; a
-       PERIOD waits for its vertex
+     - carrier value; 1 on the rising half; ``running``; phases started; hysteresis law in use; the
+       shadow holds compares for a new PERIOD that wait for the zero vertex
    * - 41
      - PWM_PERIOD
      - [15:0], [31:16]
@@ -2638,7 +3430,7 @@ own idle state.
    * - ``en_axis[n]``
      - ``cfg.axis_enable[n]`` and the park state is not parked (see Park)
    * - ``en_cap``
-     - ``cap_busy``
+     - ``cap_busy`` and not ``parked``
 
 ``isolate_dp`` is a register that takes the inverse of the ``en_dp`` condition, so it is low in exactly
 the cycles in which ``en_dp`` is high outside reset. The datapath forces its multiplier operands to zero
@@ -2689,9 +3481,11 @@ The axis enables fall one cycle after ``parked`` rises, so protection has alread
 when the modulators stop. On exit the axis enables rise one cycle after WAKE is entered and ``parked``
 falls one cycle later, so every axis domain sees ``parked`` fall on a clock edge.
 
-The datapath is not clocked while parked because the scheduler raises no ``dp_request``. The CORDIC and
-capture enables follow their own conditions in every state: the CORDIC has no request while parked, and
-a host read of the capture window while parked is served.
+The datapath is not clocked while parked because the scheduler raises no ``dp_request``. The CORDIC
+enable follows its own condition in every state, and the CORDIC has no request while parked. The
+capture enable is held low while ``parked`` is high, in PARKED and WAKE: no record arrives then, and the
+capture buffer refuses window reads while parked, so only the encoder and register domains run in
+park.
 
 Counters
 --------
@@ -2766,5 +3560,233 @@ Assertions
 The bound checker ``sid_pm_checker`` states that every enable is high in a cycle with either reset low,
 that ``en_dp`` is high in the cycle after ``dp_request`` or ``dp_busy``, that the axis enables and
 ``en_dp`` are low from the second cycle of PARKED on (unless a reset was asserted in the previous
-cycle), that ``parked`` implies ``park_stop``, and that
+cycle), that ``en_cap`` is low from the second cycle of ``parked`` on (with the same exception), that
+``parked`` implies ``park_stop``, and that
 ``evt_parked`` pulses only on the entry to PARKED.
+
+Capture buffer
+==============
+
+The capture buffer (``sid_cap``) keeps the records of the selected axes in a ring of 256 slots of 128
+bits (parameter ``DEPTH``, 256 in the block, 4 in the formal proof). The ring is one single-port memory behind ``sid_ram_sp``, which places four 256x32 macros side by
+side on one address (in simulation, a behavioural model of the same macro). A trigger stops the ring
+once a programmed number of records has followed it, so the ring then holds the history before the
+trigger, and the host reads it through the capture window. The control logic runs on ``clk_i``; only
+the memory runs on the gated capture clock.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction or modport
+     - use
+   * - ``clk_i``
+     - in
+     - clock, ungated
+   * - ``clk_cap_i``
+     - in
+     - gated capture clock, clock of the memory alone
+   * - ``rst_ni``
+     - in
+     - core reset, synchronous, active low
+   * - ``cfg``
+     - ``sid_cfg_if.cap``
+     - ``cap_ctrl``, ``cap_trigger_sw``, ``capture_select``; drives ``cap_status`` and
+       ``evt_cap_triggered``
+   * - ``pm``
+     - ``sid_pm_if.cap``
+     - ``parked``; drives ``cap_busy``, the clock request for the next cycle
+   * - ``trip``
+     - ``sid_trip_if.unit``
+     - ``tripped``
+   * - ``rec``
+     - ``sid_record_if.cap``
+     - records from the datapath
+   * - ``bus``
+     - ``sid_cap_bus_if.cap``
+     - window reads from the host
+
+``sid_cap_bus_if`` carries one window read at a time:
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - meaning
+   * - ``read``
+     - host to capture
+     - one-cycle request; only while ``busy`` is low
+   * - ``slot``, ``word``
+     - host to capture
+     - PADDR[11:4] and PADDR[3:2], taken with ``read``
+   * - ``busy``
+     - capture to host
+     - a read is pending or answered in this cycle
+   * - ``done``
+     - capture to host
+     - one-cycle answer
+   * - ``error``, ``rdata``
+     - capture to host
+     - refusal, and the 32-bit word (zero with ``error``), valid with ``done``
+
+Records
+-------
+
+The record format is given in the datapath section (Record). A record is taken in a cycle c in which
+``rec.valid`` is high, the AX_CTRL.CAPTURE bit of its axis (record bits [97:96]) is set, the ring is in
+RUN or POST, ``parked`` is low and no ARM pulse arrives. It is given the slot WPTR, WPTR advances by one
+(modulo 256) at the end of cycle c, and WRAPPED is set when it passes from 255 to 0. The record is
+written into the memory in cycle c+1. Every other record is dropped. The datapath holds ``rec.data``
+from ``rec.valid`` until its next record, and its records are at least two cycles apart.
+
+Ring states
+-----------
+
+CAP_CTRL.ARM (a write of 1) gives a pulse in the cycle after the write, which empties the ring (WPTR,
+WRAPPED, TRIG_PTR, POST_LEFT and FAULT to 0) and puts it in RUN, whatever its state. A record in the
+cycle of the pulse is dropped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - records
+     - next state
+   * - IDLE
+     - dropped
+     - RUN on ARM
+   * - RUN
+     - taken
+     - POST on a trigger, or FROZEN on a trigger when POST_COUNT is 0
+   * - POST
+     - taken, each one decrements POST_LEFT
+     - FROZEN at the end of the cycle of the record that brings POST_LEFT to 0
+   * - FROZEN
+     - dropped
+     - RUN on ARM
+
+A trigger is either of:
+
+* the software trigger ``cfg.cap_trigger_sw``, a pulse in the cycle after a write of 1 to
+  GLB_CMD.CAP_TRIGGER;
+* a fault trigger while CAP_CTRL.FAULT_TRIGGER is set: a cycle in which ``trip.tripped[n]`` is high
+  after a cycle in which it was low, for an axis n whose AX_CTRL.CAPTURE is set. This is the cycle in
+  which protection signals the trip to AX_IRQ_STATUS.TRIP.
+
+A trigger acts only in RUN and without an ARM pulse in its cycle. It sets TRIG_PTR to WPTR as it stands
+at the end of the cycle, so a record taken in the trigger cycle counts as before the trigger, sets
+FAULT when the fault trigger is among its causes, and loads POST_LEFT from CAP_CTRL.POST_COUNT as it
+reads in the trigger cycle. Triggers in other states are ignored.
+
+When the ring freezes, ``cfg.evt_cap_triggered`` pulses in the next cycle and sets
+GLB_IRQ_STATUS.CAP_TRIGGERED, which drives ``irq_o[4]`` when enabled.
+
+In a frozen ring the newest record is in slot WPTR - 1 and the oldest in slot WPTR when WRAPPED is set,
+in slot 0 otherwise. The records after the trigger occupy slots TRIG_PTR to WPTR - 1 (none when
+POST_COUNT is 0), and those before it run from the oldest up to TRIG_PTR - 1, at least
+256 - POST_COUNT of them once the ring has wrapped.
+
+Capture window
+--------------
+
+The window addresses the ring by slot, not by age, and is read-only:
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - content
+   * - 0x2000 + 16 s + 4 k, s = 0..255, k = 0..3
+     - record bits [32k+31:32k] of slot s
+
+A write to the window, or an address with PADDR[1:0] not zero, answers PSLVERR at once. Software finds
+the oldest record, the trigger position and the newest record from CAP_STATUS as above.
+
+A window read may be made in any state. While the ring runs, the slot can be overwritten by later
+records, and a read returns the slot as it was at its memory read. The host issues the read in the
+setup cycle of the transfer. The memory is read in the next cycle unless a record is written then, in
+which case the read takes the cycle after it. Because records are at least two cycles apart, a read
+waits for at most one record write, and a record that arrives while the host reads is always written in
+the cycle after it, neither dropped nor delayed. The answer comes in the cycle after the memory read, so
+with the setup cycle at t the transfer has PREADY low in t+1 and high in t+2, or low in t+1 and t+2 and
+high in t+3 when a record was taken in cycle t. A read sees every record written before its memory
+read, so a read that waits for the write of its own slot returns the new record.
+
+The read answers PSLVERR, with PRDATA zero, when at its memory read the slot holds no record written
+since the last ARM (the slot is not below WPTR and WRAPPED is clear), or when ``parked`` is high in the
+cycle before it. A refused read does not access the memory. After a core reset and until records are
+written after an ARM, every window read is refused.
+
+If ``rst_ni`` is low in the setup cycle, the host issues the read in the first access-phase cycle with
+``rst_ni`` high. If ``presetn_i`` falls while a read is pending, the capture buffer still answers it, the
+host drops the answer, and the transfer, which is still in its access phase after the reset, is served
+again once the earlier read is done.
+
+Status
+------
+
+CAP_STATUS (0x024, RO, core) is driven from ``cfg.cap_status``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - [1:0]
+     - STATE: 0 IDLE, 1 RUN, 2 POST, 3 FROZEN
+   * - [2]
+     - WRAPPED, the ring has passed slot 255 since the last ARM
+   * - [3]
+     - FAULT, the trigger included a fault trigger
+   * - [7:4]
+     - zero
+   * - [15:8]
+     - WPTR, the slot of the next record
+   * - [23:16]
+     - TRIG_PTR, the slot of the first record after the trigger
+   * - [31:24]
+     - POST_LEFT, records still to be written after the trigger
+
+Power
+-----
+
+The capture clock runs only in cycles with a memory access: a record write or a memory read for the
+host. The unit requests it one cycle ahead on ``pm.cap_busy``, which is high in a cycle in which a
+record is taken, or in which a window read will read the memory in the next cycle. The power manager
+registers it (``en_cap``), holds it low while parked and counts the enabled cycles in PM_COUNT[7]. Every
+register of the unit is on ``clk_i``, so triggers, status and the answer to the host need no capture
+clock.
+
+Reset
+-----
+
+A core reset returns the ring to IDLE with every CAP_STATUS field zero, drops a record not yet written
+and a pending window read (the host then ends the transfer with PSLVERR), and clears the trip history of
+the fault trigger. The memory keeps its contents, but no slot is readable until it is written after a
+new ARM. CAP_CTRL is a host register and keeps FAULT_TRIGGER and POST_COUNT. In the first cycle after a
+core reset CAP_STATUS reads zero, a window read answers PSLVERR, and an ARM write is taken.
+
+A host reset alone does not reach the capture buffer: the state, the pointers and the ring are kept, and
+a capture in progress continues. The host's reset clears CAP_CTRL, so a later trigger freezes the ring
+at once (POST_COUNT 0) and the fault trigger is off, and it clears every AX_CTRL.CAPTURE bit, so no
+record is taken until software selects axes again.
+
+Assertions
+----------
+
+The bound checker ``sid_cap_checker`` states that records are never in consecutive cycles nor while
+parked, that the host requests no read while ``busy`` is high, that a taken record is written in the
+next cycle into the slot WPTR had, with no memory read in that cycle, that a read is pending in the
+cycle after its request and answered in the cycle after a cycle without a record write, that one record
+write delays a read by one cycle and never twice, that WPTR advances by exactly one per taken record and
+otherwise moves only to 0 on ARM, that IDLE and FROZEN take no record and FROZEN is left only by ARM,
+and that ``en_cap`` is high in every cycle with a memory access. It also states that the memory is
+written only in the cycle after a taken record and with that record's data, that a ring frozen in two
+consecutive cycles is not written in the second, that a host read accesses its own slot and a refused
+read none, and that every memory access follows a cycle with ``cap_busy`` high outside park. The formal
+proof ``cap-safety`` proves these properties, and the answers and CAP_STATUS against a reference
+model, for every reachable state of a 4-slot ring.
