@@ -142,7 +142,11 @@ module sid_cordic_formal
           event_tag: u_cordic.queue_q[i].event_tag
       };
     end
-    result_tag = '{axis: u_cordic.res_axis_q, pair: u_cordic.res_pair_q, event_tag: u_cordic.res_tag_q};
+    result_tag = '{
+        axis: u_cordic.res_axis_q,
+        pair: u_cordic.res_pair_q,
+        event_tag: u_cordic.res_tag_q
+    };
     corr_tag = '{
         axis: u_cordic.corr_tag_q.axis,
         pair: u_cordic.corr_tag_q.pair,

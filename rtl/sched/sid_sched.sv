@@ -143,7 +143,7 @@ module sid_sched
   // can be more than half the time range apart, where pairwise differences stop being an order.
   logic [NUM_AXES-1:0] earlier_q[NUM_AXES];
 
-  logic [NUM_AXES-1:0] earlier  [NUM_AXES];
+  logic [NUM_AXES-1:0] earlier[NUM_AXES];
   logic signed [TIME_W-1:0] slack[NUM_AXES];
 
   always_comb begin

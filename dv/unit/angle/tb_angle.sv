@@ -870,7 +870,7 @@ module tb_angle;
 
     // a job event while the requests of the previous one wait: the waiting request keeps its tag
     replace_allowed = 1'b1;
-    stale_requests = 0;
+    stale_requests  = 0;
     @(negedge clk);
     ready = 1'b0;
     events.sample_event = 4'b0010;

@@ -149,8 +149,8 @@ module tb_cordic;
   // one request, driven on the falling edge and held until accepted
   task automatic send(input sid_angle_t value, input int gap);
     request_t request;
-    request.axis  = AXIS_W'($urandom_range(NUM_AXES - 1));
-    request.pair  = sid_pair_e'($urandom_range(1));
+    request.axis = AXIS_W'($urandom_range(NUM_AXES - 1));
+    request.pair = sid_pair_e'($urandom_range(1));
     request.event_tag = EVENT_TAG_W'($urandom);
     request.angle = value;
     @(negedge clk);

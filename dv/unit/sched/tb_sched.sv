@@ -385,7 +385,7 @@ module tb_sched;
 
   typedef struct {
     longint deadline;
-    logic late;
+    logic   late;
     point_e point;
   } track_t;
 
@@ -578,15 +578,20 @@ module tb_sched;
         fail($sformatf("axis %0d init %0b, expected %0b", a, job.init, expected_init));
       end
       if (job.restart !== (expected_init && prev_restart_request[a])) begin
-        fail($sformatf("axis %0d restart %0b, expected %0b", a, job.restart,
-                       expected_init && prev_restart_request[a]));
+        fail($sformatf(
+             "axis %0d restart %0b, expected %0b",
+             a,
+             job.restart,
+             expected_init && prev_restart_request[a]
+             ));
       end
       if (!prev_valid[a]) begin
         fail($sformatf("axis %0d issued without valid coefficients", a));
       end
       if (job.coef_bank !== prev_bank[a] || job.prep_active !== 1'b0) begin
-        fail($sformatf("axis %0d control job reads bank %0b, active bank %0b", a, job.coef_bank,
-                       prev_bank[a]));
+        fail($sformatf(
+             "axis %0d control job reads bank %0b, active bank %0b", a, job.coef_bank, prev_bank[a]
+             ));
       end
       if (job.id_ref !== prev_ref[a][15:0] || job.iq_ref !== prev_ref[a][31:16]) begin
         fail($sformatf("axis %0d references differ", a));
@@ -601,7 +606,7 @@ module tb_sched;
         slot[a] = '{default: '0};
       end
       m_run_valid = 1'b1;
-      m_run_axis = a;
+      m_run_axis  = a;
       if (!prev_clear[a]) begin
         track_t entry;
         entry.deadline = prev_slot[a].deadline;
@@ -710,6 +715,24 @@ module tb_sched;
     if (job.issue) begin
       check_issue();
     end
+
+    // state bits of the status word
+    for (int n = 0; n < NUM_AXES; n++) begin
+      sid_word_t state;
+      sid_word_t expected;
+      state = cfg.sched_status[n][ST_STATE-ST_SCHED_FIRST];
+      expected = '0;
+      expected[4] = m_run_valid && (m_run_axis == n);
+      expected[5] = m_init_request[n];
+      expected[6] = m_restart_request[n];
+      expected[7] = m_bank[n];
+      expected[12:8] = 5'(m_prep_count[n]);
+      expected[13] = m_valid[n];
+      if (state[13:4] !== expected[13:4]) begin
+        fail($sformatf("axis %0d state bits 0x%03h, expected 0x%03h", n, state[13:4], expected[13:4]
+             ));
+      end
+    end
     if (expect_pick && !job.issue && (cfg.apply == '0)) begin
       fail("a ready slot was not picked while the datapath was free");
     end
@@ -787,8 +810,14 @@ module tb_sched;
       prev_bank[n] = m_bank[n];
       prev_restart_request[n] = m_restart_request[n];
       if (cfg.coef_valid[n] !== m_valid[n] || cfg.coef_active[n] !== m_bank[n]) begin
-        fail($sformatf("axis %0d coefficients valid %0b bank %0b, expected %0b and %0b", n,
-                       cfg.coef_valid[n], cfg.coef_active[n], m_valid[n], m_bank[n]));
+        fail($sformatf(
+             "axis %0d coefficients valid %0b bank %0b, expected %0b and %0b",
+             n,
+             cfg.coef_valid[n],
+             cfg.coef_active[n],
+             m_valid[n],
+             m_bank[n]
+             ));
       end
     end
 
@@ -799,7 +828,7 @@ module tb_sched;
       for (int e = 0; e < track_q[n].size(); e++) begin
         if (!track_q[n][e].late && (cycle >= track_q[n][e].deadline)) begin
           track_q[n][e].late = 1'b1;
-          track_late_now[n] = 1'b1;
+          track_late_now[n]  = 1'b1;
         end
       end
       if (track_late_now[n]) e_late[n]++;
@@ -1380,16 +1409,21 @@ module tb_sched;
       fail($sformatf("reset: %0d chunks", issued_q.size()));
     end else begin
       for (int i = 0; i < (NUM_AXES + 1) * PREP_CHUNKS; i++) begin
-        int axis;
+        int   axis;
         logic active;
-        axis = (i < NUM_AXES * PREP_CHUNKS) ? i / PREP_CHUNKS : 2;
+        axis   = (i < NUM_AXES * PREP_CHUNKS) ? i / PREP_CHUNKS : 2;
         active = i < NUM_AXES * PREP_CHUNKS;
         if (issued_q[i].kind != JOB_PREPARE || issued_q[i].axis != axis ||
             issued_q[i].chunk != i % PREP_CHUNKS || issued_q[i].prep_active != active ||
             issued_q[i].bank != active) begin
-          fail($sformatf("reset: chunk %0d is axis %0d chunk %0d active %0b bank %0b", i,
-                         issued_q[i].axis, issued_q[i].chunk, issued_q[i].prep_active,
-                         issued_q[i].bank));
+          fail($sformatf(
+               "reset: chunk %0d is axis %0d chunk %0d active %0b bank %0b",
+               i,
+               issued_q[i].axis,
+               issued_q[i].chunk,
+               issued_q[i].prep_active,
+               issued_q[i].bank
+               ));
         end
       end
     end
