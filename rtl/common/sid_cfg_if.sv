@@ -23,6 +23,7 @@ interface sid_cfg_if;
   logic [NUM_AXES-1:0] commit_pending;
   logic [NUM_AXES-1:0] apply;
   logic [NUM_AXES-1:0] rearm;
+  logic host_reset;
 
   // derived coefficients
   logic [NUM_AXES-1:0] coef_active;
@@ -73,7 +74,7 @@ interface sid_cfg_if;
   );
 
   modport sched(
-      input axis_enable, ch_enable, ref_dq, prm, cfg, commit_pending,
+      input axis_enable, ch_enable, ref_dq, prm, cfg, commit_pending, host_reset,
       output apply, coef_active, coef_valid, sched_status, evt_overrun, evt_skipped
   );
 

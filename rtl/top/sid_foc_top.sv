@@ -36,6 +36,9 @@ module sid_foc_top
 );
 
   sid_cfg_if cfg ();
+
+  // the active sets return to their reset values with the host
+  assign cfg.host_reset = !presetn_i;
   sid_sample_if sample ();
   sid_comp_if comp ();
   sid_event_if events ();
