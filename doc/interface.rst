@@ -1326,9 +1326,9 @@ cycle of each ``res_valid``, so a result is out before the power manager can sto
 Reset
 -----
 
-A core reset clears every count, flag, counter, speed, pending division and pending request of
-``sid_angle``, and the queue and pipeline of ``sid_cordic``. Requests in flight are lost, and the
-scheduler must not wait for their results. After reset the unit computes the increment of every
+A core reset clears every count, flag, counter, speed, pending division, pending request and event tag
+count of ``sid_angle``, and the queue and pipeline of ``sid_cordic``. Requests in flight are lost, and
+the scheduler must not wait for their results. After reset the unit computes the increment of every
 axis before it tracks counts (READY rises at most about 250 cycles after reset). The CORDIC accepts
 requests from the second cycle after reset.
 
@@ -1733,7 +1733,11 @@ of the active sets begins (see Preparation, banks and apply), so ``dp_request`` 
 core reset in the middle of a job leaves nothing to complete: the datapath is reset by the same
 signal. The scheduler has no register in the host reset domain. A host reset alone clears the axis
 enables and the pending commits at the host, so every slot is emptied and no apply is given, while
-counters keep their values.
+counters keep their values. Because the active sets return to their reset values with the host, the
+coefficients-valid bit of every axis is cleared and the preparation counts are held at zero while
+``cfg.host_reset`` is high, and no chunk is picked then. From the first cycle after the host reset
+the active set of every axis is prepared again, as after a core reset. A chunk that is running when
+the host reset begins completes into the inactive bank and is repeated.
 
 Assertions
 ----------
@@ -2109,13 +2113,14 @@ x_d = Ld / (16 Ts), x_q = Lq / (16 Ts) and x_P = P / 2048, and forms 1/x_T, 1/x_
 The values are those of the parameter words (R, Ld, Lq, psi, Ts as coefficients, P and the sample mode
 of ``PRM_MODE``) in exact arithmetic. Words 2 and 3 are the gains rounded to 18-bit mantissas, and
 words 4 and 5 carry the remainder, so that G_d + word 4 equals Ld / Ts, and G_q + word 5 equals
-Lq / Ts, within 2^-20 relative. Words 2 and 3 are within 2^-16 of their values, relative. Words 8 and 9
-are within 2^-16 relative or 2^-20 absolute, whichever is larger, and every other word within 2^-16
-relative or 2^-24 absolute. Words 2 to 5, 8 and 9 are checked with the G_d and G_q read from
-words 2 and 3. A word of value zero reads 0x00000000, and the reserved bits of every word are zero.
+Lq / Ts, within 2^-20 relative. Words 2 and 3 are within 2^-16 of their values, relative. Word 8 is
+within 2^-16 of its value, relative, plus 2^-20 Ld / Ts, the error that it shares with word 4, and word
+9 likewise with Lq / Ts. Every other word is within 2^-16 relative or 2^-24 absolute, whichever is
+larger. Words 2 to 5, 8 and 9 are checked with the G_d and G_q read from words 2 and 3. A word of value
+zero reads 0x00000000, and the reserved bits of every word are zero.
 
 These bounds hold inside these ranges: 2^-9 <= Ts < 2, 1/2 <= Ld / Ts < 512, 1/2 <= Lq / Ts < 512,
-0 <= R < 8, 0 <= psi < 8, and 64 <= P. Outside them the words saturate or lose precision, and the
+Ld < 16, Lq < 16, 0 <= R < 8, R Ts / Ld < 8, R Ts / Lq < 8, 0 <= psi < 8, and 64 <= P. Outside them the words saturate or lose precision, and the
 program still completes with well-formed words. A set made for the PI law alone, with R, Ld, Lq, psi or
 Ts left zero, therefore gives words that only the deadbeat program would use.
 
@@ -2220,7 +2225,9 @@ preparation program, L V >= 1/8, the channel values, U, w and the products of st
 cross-coupling voltages |w Ld i_d| and |w Lq i_q| stay below V. The last condition bounds the rounding
 of the cross-coupling coefficients to 18-bit mantissas, whose error grows with these voltages against
 the normalizing V. Outside these conditions results saturate or lose accuracy and are not held to the
-model.
+model. The bound is for one job from the same U. A model that keeps its own U over a run of jobs inside
+the circle adds the design's rounding of each job to the next, with a gain close to one, while a job on
+the circle scales the difference by k and a restart clears it.
 
 Hysteresis reference
 --------------------
@@ -2786,7 +2793,7 @@ Ports
      - ``released``
    * - ``gate``
      - ``sid_gate_if.pwm``
-     - drives ``request`` and ``running``
+     - drives ``request``, ``running``, ``dead_high`` and ``dead_low``
    * - ``pm``
      - ``sid_pm_if.unit``
      - ``en_axis``, ``parked``
@@ -2845,7 +2852,10 @@ The dead-time stage turns the switching state s into gate requests. Each phase h
 in use. When a phase takes a compare (see Load points), DT_HIGH and DT_LOW latched with it become the
 phase's next dead times, and these come into use at the next edge of s, in the cycle of the edge. A new
 CFG_PWM_DEAD therefore acts on a phase from the first edge after it took the first compares computed for
-it, and a turn-on delay under way keeps the dead time it started with. With D_H and D_L the dead times
+it, and a turn-on delay under way keeps the dead time it started with. In every cycle in which the phase
+is not started (see Gate enable), the start cycle included, its next dead times (those taken in that
+cycle included) come into use without an edge, so the first pulses after a start use the dead times of
+the compares that started it. With D_H and D_L the dead times
 in use in cycle t, ``gate.request[AXIS][2k]``
 (high side) in cycle t+1 is high when s is high in cycle t and either it was high in cycle t or s was
 high in every cycle from t - D_H to t. ``gate.request[AXIS][2k+1]`` (low side) follows the same rule
@@ -2855,6 +2865,11 @@ turn-on and D_L cycles before a low-side turn-on, and a dead time of 0 switches 
 cycle. The gate stage adds one register, so ``gate_o`` in cycle
 t+2 follows the carrier in cycle t. Both requests of a phase are low while the phase is not started (see
 Gate enable).
+
+For the gate stage's dead-time guard the modulator drives ``gate.dead_high[AXIS][k]`` and
+``gate.dead_low[AXIS][k]``: D_H and D_L in use by phase k while ``running`` is high and the phase is
+started, and DT_HIGH and DT_LOW of CFG_PWM_DEAD otherwise. Both are registers of the axis clock or
+configuration words, so they hold while the axis clock is stopped.
 
 Reference stage
 ---------------
@@ -3168,8 +3183,8 @@ Ports
      - axis n leg k: bit 6n+2k high side, bit 6n+2k+1 low side; high turns the switch on
    * - ``cfg``
      - ``sid_cfg_if.prot``
-     - ``axis_enable``, ``safe_state``, ``rearm``, CFG words 32 to 39 and 18; drives STATUS words 24 to
-       31 and ``evt_trip``
+     - ``axis_enable``, ``safe_state``, ``rearm``, CFG words 32 to 39; drives STATUS words 24 to 31 and
+       ``evt_trip``
    * - ``comp``
      - ``sid_comp_if.prot``
      - ``over_high``, ``under_low`` threshold flags of every channel
@@ -3178,7 +3193,7 @@ Ports
      - stuck, missing clock, lock, encoder (levels); overrun, missed (pulses)
    * - ``gate``
      - ``sid_gate_if.prot``
-     - ``request`` of every axis from its modulator
+     - ``request``, ``dead_high`` and ``dead_low`` of every axis from its modulator
    * - ``trip``
      - ``sid_trip_if.prot``
      - drives ``tripped``, ``override``, ``released``
@@ -3273,13 +3288,18 @@ The safe state is ``cfg.safe_state[n]`` (AX_CTRL.SAFE) in the first cycle of the
 the trip: it holds, whatever AX_CTRL.SAFE does, until the axis is no longer tripped.
 
 A gate that is off in ``gate_o`` turns on in cycle t+1 only when the other gate of its leg has been off
-in ``gate_o`` for at least its dead time in the cycles up to t: DT_HIGH for a high side and DT_LOW for a
-low side, from CFG_PWM_DEAD (word 18) of the axis, counted up to 255. Until then it stays off. A gate
-that is on stays on while its target is high. This guard holds at every boundary of an override, so the
-high side that the modulator requests when a trip is re-armed waits for the low side of the short, and
-under the low-side short each low side turns on DT_LOW cycles after its high side went off, and a low
-side that is already on stays on. In normal operation the modulator's own dead time already meets the
-guard, which then adds no delay.
+in ``gate_o`` for at least its dead time in the cycles up to t, counted up to 255. The dead time is
+``gate.dead_high[n][k]`` for the high side and ``gate.dead_low[n][k]`` for the low side of leg k, as
+driven in cycle t. Until then the gate stays off. A gate that is on stays on while its target is high.
+
+These are the dead times that phase k of the modulator uses, or CFG_PWM_DEAD while the phase requests
+nothing (see Modulator, Compares and gate requests). The guard therefore waits exactly as long as the
+modulator and adds no delay to its requests, also while a new CFG_PWM_DEAD reaches the phases one at a
+time with their compares. Every off-to-on gap at ``gate_o`` is at least the dead time in use by the
+phase of the leg. The guard holds at every boundary of an override, so the high side that the modulator
+requests when a trip is re-armed waits for the low side of the short, and under the low-side short each
+low side turns on its low-side dead time after its high side went off, and a low side that is already
+on stays on. A core reset clears the guard counts, so after it every turn-on waits its full dead time.
 
 ``trip.override[n]`` is high while the axis is tripped, disabled or parked, and ``trip.released[n]`` is
 high in the first cycle in which override is low again.
@@ -3290,8 +3310,8 @@ Trip timing
 A comparator flag that is high in cycle t (a register in the sigma-delta bank) latches its cause at the
 end of t, and ``gate_o`` turns every high side of the axis off, and every gate under the all-off state,
 from cycle t+2. That is three register stages and two cycles from the flag, inside the 10-cycle bound
-from the filter output. Under the low-side short the low sides reach the safe state DT_LOW cycles after
-their high sides went off. A driver-fault pin adds the two synchronizer cycles.
+from the filter output. Under the low-side short the low sides reach the safe state one low-side dead
+time (``gate.dead_low``) after their high sides went off. A driver-fault pin adds the two synchronizer cycles.
 
 Configuration
 -------------

@@ -54,6 +54,7 @@ module sid_sched_formal
   always_comb begin
     cfg.axis_enable = axis_enable;
     cfg.commit_pending = commit_pending;
+    cfg.host_reset = 1'b0;
     for (int n = 0; n < NUM_AXES; n++) begin
       cfg.ch_enable[n] = ch_enable[n];
       cfg.ref_dq[n] = '0;

@@ -186,7 +186,7 @@ module sid_sched
     for (int n = 0; n < NUM_AXES; n++) begin
       commit_live[n] = cfg.commit_pending[n] && !apply_q[n] && !apply_hold_q[n];
       prep_done[n] = prep_count[n] >= PREP_TOTAL;
-      prep_want[n] = (commit_live[n] || !coef_valid_q[n]) && !prep_done[n];
+      prep_want[n] = (commit_live[n] || !coef_valid_q[n]) && !prep_done[n] && !cfg.host_reset;
       apply_ready[n] = commit_live[n] && coef_valid_q[n] && prep_done[n];
       apply_free_cond[n] = !cfg.axis_enable[n] || trip.tripped[n] || pm.parked || (miss_run[n] != '0);
       reprep_finish[n] = !coef_valid_q[n] && prep_done[n] && !job.busy && !issue_q;
@@ -558,7 +558,8 @@ module sid_sched
       end
 
       for (int n = 0; n < NUM_AXES; n++) begin
-        if (apply_q[n] || reprep_finish[n] || (coef_valid_q[n] && !cfg.commit_pending[n])) begin
+        if (apply_q[n] || reprep_finish[n] || cfg.host_reset ||
+            (coef_valid_q[n] && !cfg.commit_pending[n])) begin
           prep_count[n] <= '0;
         end else if (pick_prep && (prep_axis == AXIS_W'(unsigned'(n)))) begin
           prep_count[n] <= prep_count[n] + 1'b1;
@@ -578,7 +579,10 @@ module sid_sched
         if (apply_hold_q[n] || reprep_finish[n]) begin
           coef_bank_q[n] <= !coef_bank_q[n];
         end
-        if (reprep_finish[n]) begin
+        // the active sets return to their reset values with the host, so they are prepared again
+        if (cfg.host_reset) begin
+          coef_valid_q[n] <= 1'b0;
+        end else if (reprep_finish[n]) begin
           coef_valid_q[n] <= 1'b1;
         end
       end

@@ -25,6 +25,7 @@ bind sid_sched sid_sched_checker u_sid_sched_checker (
     .refill(refill),
     .apply(cfg.apply),
     .commit_pending(cfg.commit_pending),
+    .host_reset(cfg.host_reset),
     .coef_active(cfg.coef_active),
     .coef_valid(cfg.coef_valid),
     .deadline(events.deadline),

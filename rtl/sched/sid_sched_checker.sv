@@ -27,6 +27,7 @@ module sid_sched_checker
     input logic [NUM_AXES-1:0] refill,
     input logic [NUM_AXES-1:0] apply,
     input logic [NUM_AXES-1:0] commit_pending,
+    input logic host_reset,
     input logic [NUM_AXES-1:0] coef_active,
     input logic [NUM_AXES-1:0] coef_valid,
     input sid_time_t deadline[NUM_AXES],
@@ -243,7 +244,7 @@ module sid_sched_checker
     end else begin
       coef_valid_q <= coef_valid;
       for (int n = 0; n < NUM_AXES; n++) begin
-        if (apply[n] || (coef_valid[n] && !coef_valid_q[n]) ||
+        if (apply[n] || host_reset || (coef_valid[n] && !coef_valid_q[n]) ||
             (coef_valid[n] && !commit_pending[n])) begin
           chunks_seen[n] <= '0;
         end else if (job_issue && (job_kind == JOB_PREPARE) &&

@@ -267,6 +267,9 @@ module tb_sched;
   // host model: copies the shadow mode word in the cycle after apply
   logic [NUM_AXES-1:0] apply_seen;
 
+  // the host reset case is run at the top level
+  assign cfg.host_reset = 1'b0;
+
   always @(posedge clk) begin
     apply_seen <= cfg.apply;
     for (int n = 0; n < NUM_AXES; n++) begin
