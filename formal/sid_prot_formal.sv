@@ -9,8 +9,8 @@ module sid_prot_formal
     input logic [NUM_AXES-1:0] rearm,
     input sid_word_t prot_enable[NUM_AXES],
     input sid_word_t prot_scope[NUM_AXES],
-    input logic [DEAD_W-1:0] dead_high[NUM_AXES],
-    input logic [DEAD_W-1:0] dead_low[NUM_AXES],
+    input logic [DEAD_W-1:0] dead_high[NUM_AXES][NUM_LEGS],
+    input logic [DEAD_W-1:0] dead_low[NUM_AXES][NUM_LEGS],
     input logic [CH_PER_AXIS-1:0] over_high[NUM_AXES],
     input logic [CH_PER_AXIS-1:0] under_low[NUM_AXES],
     input logic [NUM_AXES-1:0] stuck,
@@ -43,10 +43,11 @@ module sid_prot_formal
       cfg.cfg[n] = '0;
       cfg.cfg[n][CFG_PROT_FIRST] = prot_enable[n];
       cfg.cfg[n][CFG_PROT_FIRST+1] = prot_scope[n];
-      cfg.cfg[n][CFG_PWM_FIRST+2] = {16'd0, dead_low[n], dead_high[n]};
       comp.over_high[n] = over_high[n];
       comp.under_low[n] = under_low[n];
       gate.request[n] = request[n];
+      gate.dead_high[n] = dead_high[n];
+      gate.dead_low[n] = dead_low[n];
     end
     faults.stuck = stuck;
     faults.clk_missing = clk_missing;
@@ -90,13 +91,15 @@ module sid_prot_formal
   assign checking = initialized && rst_ni && rst_q;
 
   // dead times of the previous cycle
-  logic [NUM_AXES-1:0][DEAD_W-1:0] dead_high_q;
-  logic [NUM_AXES-1:0][DEAD_W-1:0] dead_low_q;
+  logic [NUM_AXES-1:0][NUM_LEGS-1:0][DEAD_W-1:0] dead_high_q;
+  logic [NUM_AXES-1:0][NUM_LEGS-1:0][DEAD_W-1:0] dead_low_q;
 
   always_ff @(posedge clk_i) begin
     for (int n = 0; n < NUM_AXES; n++) begin
-      dead_high_q[n] <= dead_high[n];
-      dead_low_q[n]  <= dead_low[n];
+      for (int k = 0; k < NUM_LEGS; k++) begin
+        dead_high_q[n][k] <= dead_high[n][k];
+        dead_low_q[n][k]  <= dead_low[n][k];
+      end
     end
   end
 
@@ -181,9 +184,9 @@ module sid_prot_formal
 
       // every off-to-on edge after the other gate's dead time
       assert property (@(posedge clk_i)
-          !checking || !(gate_o[HIGH] && !gate_q[HIGH]) || (off_run_q[LOW] >= dead_high_q[n]));
+          !checking || !(gate_o[HIGH] && !gate_q[HIGH]) || (off_run_q[LOW] >= dead_high_q[n][k]));
       assert property (@(posedge clk_i)
-          !checking || !(gate_o[LOW] && !gate_q[LOW]) || (off_run_q[HIGH] >= dead_low_q[n]));
+          !checking || !(gate_o[LOW] && !gate_q[LOW]) || (off_run_q[HIGH] >= dead_low_q[n][k]));
     end
   end
 

@@ -3,8 +3,10 @@ interface sid_gate_if;
 
   logic [GATES_PER_AXIS-1:0] request[NUM_AXES];
   logic [NUM_AXES-1:0] running;
+  logic [DEAD_W-1:0] dead_high[NUM_AXES][NUM_LEGS];
+  logic [DEAD_W-1:0] dead_low[NUM_AXES][NUM_LEGS];
 
-  modport pwm(output request, running);
-  modport prot(input request, running);
+  modport pwm(output request, running, dead_high, dead_low);
+  modport prot(input request, running, dead_high, dead_low);
 
 endinterface

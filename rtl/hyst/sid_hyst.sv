@@ -110,21 +110,34 @@ module sid_hyst
     end
   end
 
-  // constant products
+  // constant products in two parts, joined with the rounding in the next stage
+  localparam int PART_W = 28;
+  localparam int SPLIT = 8;
+  localparam logic signed [SPLIT:0] THIRD_LOW = {1'b0, THIRD[SPLIT-1:0]};
+  localparam logic signed [17-SPLIT:0] THIRD_HIGH = THIRD[17:SPLIT];
+  localparam logic signed [SPLIT:0] INV_SQRT3_LOW = {1'b0, INV_SQRT3[SPLIT-1:0]};
+  localparam logic signed [17-SPLIT:0] INV_SQRT3_HIGH = INV_SQRT3[17:SPLIT];
+
   logic valid2_q;
-  logic signed [PRODUCT_W-1:0] product_alpha2_q;
-  logic signed [PRODUCT_W-1:0] product_beta2_q;
+  logic signed [PART_W-1:0] part_alpha_low2_q;
+  logic signed [PART_W-1:0] part_alpha_high2_q;
+  logic signed [PART_W-1:0] part_beta_low2_q;
+  logic signed [PART_W-1:0] part_beta_high2_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       valid2_q <= 1'b0;
-      product_alpha2_q <= '0;
-      product_beta2_q <= '0;
+      part_alpha_low2_q <= '0;
+      part_alpha_high2_q <= '0;
+      part_beta_low2_q <= '0;
+      part_beta_high2_q <= '0;
     end else begin
       valid2_q <= valid1_q;
       if (valid1_q) begin
-        product_alpha2_q <= PRODUCT_W'(sum_alpha1_q * THIRD);
-        product_beta2_q  <= PRODUCT_W'(sum_beta1_q * INV_SQRT3);
+        part_alpha_low2_q <= PART_W'(sum_alpha1_q * THIRD_LOW);
+        part_alpha_high2_q <= PART_W'(sum_alpha1_q * THIRD_HIGH);
+        part_beta_low2_q <= PART_W'(sum_beta1_q * INV_SQRT3_LOW);
+        part_beta_high2_q <= PART_W'(sum_beta1_q * INV_SQRT3_HIGH);
       end
     end
   end
@@ -139,8 +152,10 @@ module sid_hyst
   logic signed [PRODUCT_W-1:0] round_beta;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign round_alpha = product_alpha2_q + PRODUCT_W'(1 <<< (ROUND_SHIFT - 1));
-  assign round_beta  = product_beta2_q + PRODUCT_W'(1 <<< (ROUND_SHIFT - 1));
+  assign round_alpha = PRODUCT_W'(part_alpha_low2_q) + (PRODUCT_W'(part_alpha_high2_q) <<< SPLIT) +
+      PRODUCT_W'(1 <<< (ROUND_SHIFT - 1));
+  assign round_beta = PRODUCT_W'(part_beta_low2_q) + (PRODUCT_W'(part_beta_high2_q) <<< SPLIT) +
+      PRODUCT_W'(1 <<< (ROUND_SHIFT - 1));
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

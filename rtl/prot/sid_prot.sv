@@ -49,12 +49,14 @@ module sid_prot
   sid_safe_e safe_q[NUM_AXES];
   logic [NUM_AXES-1:0] safe_short;
   sid_safe_e safe[NUM_AXES];
-  logic [NUM_AXES-1:0][DEAD_W-1:0] dead_high;
-  logic [NUM_AXES-1:0][DEAD_W-1:0] dead_low;
+  logic [NUM_AXES-1:0][NUM_LEGS-1:0][DEAD_W-1:0] dead_high;
+  logic [NUM_AXES-1:0][NUM_LEGS-1:0][DEAD_W-1:0] dead_low;
 
   for (genvar n = 0; n < NUM_AXES; n++) begin : g_cause
     for (genvar k = 0; k < NUM_LEGS; k++) begin : g_leg
       assign both[n][k] = gate.request[n][2*k] && gate.request[n][2*k+1];
+      assign dead_high[n][k] = gate.dead_high[n][k];
+      assign dead_low[n][k] = gate.dead_low[n][k];
     end
 
     assign conflict[n] = |both[n];
@@ -76,8 +78,6 @@ module sid_prot
     assign enable[n] = cfg.cfg[n][CFG_PROT_FIRST][NUM_CAUSES-1:0] & CAUSE_MASK;
     assign scope[n] = cfg.cfg[n][CFG_PROT_FIRST+1][NUM_CAUSES-1:0] & CAUSE_MASK;
     assign scope_trip[n] = |(latched_q[n] & scope[n]);
-    assign dead_high[n] = cfg.cfg[n][CFG_PWM_FIRST+2][7:0];
-    assign dead_low[n] = cfg.cfg[n][CFG_PWM_FIRST+2][15:8];
 
     // re-arm clears only causes whose condition has gone
     always_ff @(posedge clk_i) begin
@@ -139,8 +139,8 @@ module sid_prot
         end
       end
 
-      assign gate_d[HIGH] = target[HIGH] && (gate_q[HIGH] || off_count_q[LOW] >= dead_high[n]);
-      assign gate_d[LOW]  = target[LOW] && (gate_q[LOW] || off_count_q[HIGH] >= dead_low[n]);
+      assign gate_d[HIGH] = target[HIGH] && (gate_q[HIGH] || off_count_q[LOW] >= dead_high[n][k]);
+      assign gate_d[LOW]  = target[LOW] && (gate_q[LOW] || off_count_q[HIGH] >= dead_low[n][k]);
     end
   end
 

@@ -8,23 +8,21 @@ module sid_prot_checker
     input logic [NUM_AXES-1:0] safe_short,
     input logic [NUM_AXES-1:0][NUM_CAUSES-1:0] live,
     input logic [NUM_AXES-1:0][NUM_CAUSES-1:0] enable,
-    input logic [NUM_AXES-1:0][DEAD_W-1:0] dead_high,
-    input logic [NUM_AXES-1:0][DEAD_W-1:0] dead_low,
+    input logic [NUM_AXES-1:0][NUM_LEGS-1:0][DEAD_W-1:0] dead_high,
+    input logic [NUM_AXES-1:0][NUM_LEGS-1:0][DEAD_W-1:0] dead_low,
     input logic [DEAD_W-1:0] guard_count[NUM_GATES]
 );
 
-  localparam logic [8:0] SETTLE = 9'd256;
   localparam logic [GATES_PER_AXIS-1:0] HIGH_SIDES = 6'b010101;
   localparam int COMPARATOR_CAUSES = 2 * CH_PER_AXIS;
   localparam int TRIP_CYCLES = 2;
 
-  // own off counters, and quiet time since a dead-time change
+  // own off counters, and the dead times of the previous cycle
   logic [NUM_GATES-1:0][DEAD_W:0] off_count;
   logic [NUM_GATES-1:0][DEAD_W+1:0] run_off;
   logic [NUM_GATES-1:0][DEAD_W+1:0] run_off_q;
-  logic [NUM_AXES-1:0][DEAD_W-1:0] dead_high_q;
-  logic [NUM_AXES-1:0][DEAD_W-1:0] dead_low_q;
-  logic [NUM_AXES-1:0][8:0] quiet;
+  logic [NUM_AXES-1:0][NUM_LEGS-1:0][DEAD_W-1:0] dead_high_q;
+  logic [NUM_AXES-1:0][NUM_LEGS-1:0][DEAD_W-1:0] dead_low_q;
 
   always_comb begin
     for (int g = 0; g < NUM_GATES; g++) begin
@@ -38,7 +36,6 @@ module sid_prot_checker
       run_off_q <= '0;
       dead_high_q <= '0;
       dead_low_q <= '0;
-      quiet <= '0;
     end else begin
       for (int g = 0; g < NUM_GATES; g++) begin
         if (gate_o[g]) begin
@@ -50,13 +47,6 @@ module sid_prot_checker
       run_off_q   <= run_off;
       dead_high_q <= dead_high;
       dead_low_q  <= dead_low;
-      for (int n = 0; n < NUM_AXES; n++) begin
-        if (dead_high[n] != dead_high_q[n] || dead_low[n] != dead_low_q[n]) begin
-          quiet[n] <= '0;
-        end else if (quiet[n] != SETTLE) begin
-          quiet[n] <= quiet[n] + 9'd1;
-        end
-      end
     end
   end
 
@@ -81,13 +71,11 @@ module sid_prot_checker
 
       a_gap_high :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          (quiet[n] == SETTLE && !gate_o[HIGH]) |=>
-          (!gate_o[HIGH] || run_off_q[LOW] >= {2'b0, dead_high_q[n]}));
+          !gate_o[HIGH] |=> (!gate_o[HIGH] || run_off_q[LOW] >= {2'b0, dead_high_q[n][k]}));
 
       a_gap_low :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          (quiet[n] == SETTLE && !gate_o[LOW]) |=>
-          (!gate_o[LOW] || run_off_q[HIGH] >= {2'b0, dead_low_q[n]}));
+          !gate_o[LOW] |=> (!gate_o[LOW] || run_off_q[HIGH] >= {2'b0, dead_low_q[n][k]}));
     end
 
     a_trip_high_off :

@@ -474,6 +474,8 @@ module sid_pwm
 
   // compares in use, dead time, on-time
   logic [GATES_PER_AXIS-1:0] request;
+  logic [DEAD_W-1:0] dead_high_in_use[NUM_LEGS];
+  logic [DEAD_W-1:0] dead_low_in_use[NUM_LEGS];
   logic [NUM_LEGS-1:0] started;
   logic hyst_active;
   sid_period_t compare_in_use[NUM_LEGS];
@@ -501,6 +503,8 @@ module sid_pwm
       .dead_low_loaded_o(loaded_dead_low),
       .min_pulse_loaded_o(loaded_min_pulse),
       .request_o(request),
+      .dead_high_o(dead_high_in_use),
+      .dead_low_o(dead_low_in_use),
       .started_o(started),
       .hyst_o(hyst_active),
       .compare_o(compare_in_use),
@@ -538,6 +542,13 @@ module sid_pwm
 
   assign gate.request[AXIS] = gate_request;
   assign gate.running[AXIS] = running_q;
+
+  // the guard of the gate stage waits as long as the phase does, and uses the programmed
+  // dead times while the phase requests nothing
+  for (genvar k = 0; k < NUM_LEGS; k++) begin : g_dead
+    assign gate.dead_high[AXIS][k] = (running_q && started[k]) ? dead_high_in_use[k] : dead_high;
+    assign gate.dead_low[AXIS][k] = (running_q && started[k]) ? dead_low_in_use[k] : dead_low;
+  end
 
   assign sw.hyst_active[AXIS] = hyst_active;
   assign sw.ontime_valid[AXIS] = ontime_valid;

@@ -21,6 +21,8 @@ module sid_pwm_out
     output logic [DEAD_W-1:0] dead_low_loaded_o,
     output logic [15:0] min_pulse_loaded_o,
     output logic [GATES_PER_AXIS-1:0] request_o,
+    output logic [DEAD_W-1:0] dead_high_o[NUM_LEGS],
+    output logic [DEAD_W-1:0] dead_low_o[NUM_LEGS],
     output logic [NUM_LEGS-1:0] started_o,
     output logic hyst_o,
     output sid_period_t compare_o[NUM_LEGS],
@@ -44,10 +46,6 @@ module sid_pwm_out
   function automatic logic switch_on(input sid_period_t count, input logic rising,
                                      input sid_period_t compare);
     return rising ? (count < compare) : (count <= compare);
-  endfunction
-
-  function automatic logic extreme(input sid_period_t compare, input sid_period_t period);
-    return compare == '0 || compare >= period;
   endfunction
 
   // the settings of the last transfer come with its compares
@@ -95,10 +93,19 @@ module sid_pwm_out
   for (genvar k = 0; k < NUM_LEGS; k++) begin : g_phase
     logic on_use;
     logic on_target;
+    logic at_use;
+    logic at_target;
+    logic zero_use;
+    logic zero_target;
+    logic full_use;
+    logic full_target;
     logic same;
     logic flip;
     logic take;
     sid_period_t compare;
+    logic compare_zero;
+    logic compare_full;
+    logic compare_at;
     logic start;
     logic started_d;
     logic hold;
@@ -108,30 +115,39 @@ module sid_pwm_out
     logic [DEAD_W-1:0] dead_high_next_d;
     logic [DEAD_W-1:0] dead_low_next_d;
     logic edge_d;
+    logic load_dead;
     logic [DEAD_W-1:0] dead_high_d;
     logic [DEAD_W-1:0] dead_low_d;
+    logic [DEAD_W-1:0] dead_count_step;
     logic [DEAD_W-1:0] dead_count_d;
+    logic high_ready;
+    logic low_ready;
     logic high_d;
     logic low_d;
 
+    // both compares meet the carrier in parallel, so the take only selects results
     assign on_use = switch_on(count_i, rising_i, use_q[k]);
     assign on_target = switch_on(count_i, rising_i, target_q[k]);
+    assign at_use = count_i == use_q[k];
+    assign at_target = count_i == target_q[k];
+    assign zero_use = use_q[k] == '0;
+    assign zero_target = target_q[k] == '0;
+    assign full_use = use_q[k] >= period_i;
+    assign full_target = target_q[k] >= period_i;
+
     assign same = on_use == on_target;
-    assign flip = vertex && held_q[k] && extreme(
-        use_q[k], period_i
-    ) && extreme(
-        target_q[k], period_i
-    );
+    assign flip = vertex && held_q[k] && (zero_use || full_use) && (zero_target || full_target);
     // a hold keeps the switching state across a carrier restart or the end of hysteresis
     assign hold = hold_q[k] || (leave_q && started_q[k]);
     assign take = pending_q[k] && (!started_q[k] || hyst_q || leave_q ||
         (!hold_q[k] && (!lock_q[k] || vertex) && (same || flip)));
     assign compare = take ? target_q[k] : use_q[k];
-    assign carrier_state = switch_on(count_i, rising_i, compare);
-    assign release_hold = (extreme(
-        compare, period_i
-    ) && (carrier_state == switch_q[k] || vertex)) ||
-        (count_i == compare && rising_i != switch_q[k]);
+    assign compare_zero = take ? zero_target : zero_use;
+    assign compare_full = take ? full_target : full_use;
+    assign compare_at = take ? at_target : at_use;
+    assign carrier_state = take ? on_target : on_use;
+    assign release_hold = ((compare_zero || compare_full) && (carrier_state == switch_q[k] || vertex)) ||
+        (compare_at && rising_i != switch_q[k]);
     assign dead_high_next_d = take ? target_dead_high_q : dead_high_next_q[k];
     assign dead_low_next_d = take ? target_dead_low_q : dead_low_next_q[k];
 
@@ -139,27 +155,47 @@ module sid_pwm_out
     always_comb begin
       if (hyst_q) begin
         start = 1'b1;
-      end else if (compare == '0) begin
+      end else if (compare_zero) begin
         start = rising_i && count_i == '0;
-      end else if (compare >= period_i) begin
+      end else if (compare_full) begin
         start = !rising_i && count_i == period_i;
       end else begin
-        start = !rising_i && count_i == compare;
+        start = !rising_i && compare_at;
       end
     end
 
     assign started_d = running_i && (started_q[k] || start);
     assign switch_d = hyst_q ? state_q[k] : (hold && !release_hold) ? switch_q[k] : carrier_state;
-    // dead times change at a state edge, so a turn-on under way keeps the delay it started with
+
+    // dead times change at a state edge, so a turn-on under way keeps the delay it started with,
+    // and follow the taken compares while the phase is not started
     assign edge_d = switch_d != switch_q[k];
-    assign dead_high_d = edge_d ? dead_high_next_d : dead_high_q[k];
-    assign dead_low_d = edge_d ? dead_low_next_d : dead_low_q[k];
-    assign dead_count_d = edge_d ? '0 :
-        (dead_count_q[k] == DEAD_MAX) ? DEAD_MAX : dead_count_q[k] + DEAD_W'(1);
+    assign load_dead = edge_d || !started_q[k];
+    assign dead_high_d = load_dead ? dead_high_next_d : dead_high_q[k];
+    assign dead_low_d = load_dead ? dead_low_next_d : dead_low_q[k];
+    assign dead_count_step = (dead_count_q[k] == DEAD_MAX) ? DEAD_MAX : dead_count_q[k] + DEAD_W'(1);
+    assign dead_count_d = edge_d ? '0 : dead_count_step;
+
+    // Turn-on tests against every dead time the phase may use, selected late, which keeps the
+    // compare off the path from the carrier through the take.
+    always_comb begin
+      if (edge_d) begin
+        high_ready = take ? target_dead_high_q == '0 : dead_high_next_q[k] == '0;
+        low_ready  = take ? target_dead_low_q == '0 : dead_low_next_q[k] == '0;
+      end else if (started_q[k]) begin
+        high_ready = dead_count_step >= dead_high_q[k];
+        low_ready  = dead_count_step >= dead_low_q[k];
+      end else begin
+        high_ready = take ? dead_count_step >= target_dead_high_q :
+            dead_count_step >= dead_high_next_q[k];
+        low_ready = take ? dead_count_step >= target_dead_low_q :
+            dead_count_step >= dead_low_next_q[k];
+      end
+    end
 
     // a gate that is on stays on while its state holds, so a new dead time never cuts it
-    assign high_d = started_d && switch_d && (request_q[2*k] || dead_count_d >= dead_high_d);
-    assign low_d = started_d && !switch_d && (request_q[2*k+1] || dead_count_d >= dead_low_d);
+    assign high_d = started_d && switch_d && (request_q[2*k] || high_ready);
+    assign low_d = started_d && !switch_d && (request_q[2*k+1] || low_ready);
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
@@ -242,6 +278,8 @@ module sid_pwm_out
   assign dead_low_loaded_o = target_dead_low_q;
   assign min_pulse_loaded_o = target_min_pulse_q;
   assign request_o = request_q;
+  assign dead_high_o = dead_high_q;
+  assign dead_low_o = dead_low_q;
   assign started_o = started_q;
   assign hyst_o = hyst_q;
   assign compare_o = use_q;

@@ -168,15 +168,15 @@ module tb_prot;
       short[n] = model_safe_short(n);
     end
     for (int n = 0; n < NUM_AXES; n++) begin
-      int dead_high;
-      int dead_low;
-      dead_high = int'(cfg.cfg[n][W_DEAD][7:0]);
-      dead_low  = int'(cfg.cfg[n][W_DEAD][15:8]);
       for (int k = 0; k < NUM_LEGS; k++) begin
         int high;
         int low;
+        int dead_high;
+        int dead_low;
         bit want_high;
         bit want_low;
+        dead_high = int'(gate.dead_high[n][k]);
+        dead_low = int'(gate.dead_low[n][k]);
         high = GATES_PER_AXIS * n + 2 * k;
         low  = high + 1;
         if (tripped[n]) begin
@@ -222,36 +222,64 @@ module tb_prot;
   end
 
   // modulator stand-in: switching states with dead time, now and then a conflict
+  // Each phase takes CFG_PWM_DEAD at its next state edge, as the modulator does, and shows the
+  // dead times it uses on the gate interface.
 
   bit [NUM_LEGS-1:0] pwm_state[NUM_AXES];
   int pwm_run[NUM_AXES][NUM_LEGS];
+  int pwm_dead_high[NUM_AXES][NUM_LEGS];
+  int pwm_dead_low[NUM_AXES][NUM_LEGS];
   int switch_rate;
   int conflict_rate;
+  bit [NUM_AXES-1:0] pass_check;
+  int pass_checks;
 
   always @(negedge clk) begin
     for (int n = 0; n < NUM_AXES; n++) begin
       bit [GATES_PER_AXIS-1:0] request;
-      int dead_high;
-      int dead_low;
-      dead_high = int'(cfg.cfg[n][W_DEAD][7:0]);
-      dead_low  = int'(cfg.cfg[n][W_DEAD][15:8]);
+      // the guard adds no delay to requests that keep the phase's own dead times
+      if (pass_check[n] && rst_n) begin
+        pass_checks++;
+        if (axis_gates(n) !== gate.request[n]) begin
+          mismatch($sformatf("gates of axis %0d against the requests", n), axis_gates(n),
+                   gate.request[n]);
+        end
+      end
       for (int k = 0; k < NUM_LEGS; k++) begin
         if (switch_rate > 0 && $urandom_range(switch_rate - 1) == 0) begin
           pwm_state[n][k] = !pwm_state[n][k];
           pwm_run[n][k]   = 0;
+          pwm_dead_high[n][k] = int'(cfg.cfg[n][W_DEAD][7:0]);
+          pwm_dead_low[n][k] = int'(cfg.cfg[n][W_DEAD][15:8]);
         end else if (pwm_run[n][k] < 1000) begin
           pwm_run[n][k]++;
         end
-        request[2*k]   = pwm_state[n][k] && pwm_run[n][k] >= dead_high;
-        request[2*k+1] = !pwm_state[n][k] && pwm_run[n][k] >= dead_low;
+        request[2*k]   = pwm_state[n][k] && pwm_run[n][k] >= pwm_dead_high[n][k];
+        request[2*k+1] = !pwm_state[n][k] && pwm_run[n][k] >= pwm_dead_low[n][k];
         if (conflict_rate > 0 && $urandom_range(conflict_rate - 1) == 0) begin
           request[2*k]   = 1;
           request[2*k+1] = 1;
         end
+        gate.dead_high[n][k] <= DEAD_W'(pwm_dead_high[n][k]);
+        gate.dead_low[n][k] <= DEAD_W'(pwm_dead_low[n][k]);
       end
       gate.request[n] <= request;
     end
   end
+
+  // dead times of every phase of an axis, once each phase has taken them
+  task automatic set_dead(input int n, input int dead_high, input int dead_low);
+    bit taken;
+    cfg.cfg[n][W_DEAD][15:0] = {dead_low[7:0], dead_high[7:0]};
+    do begin
+      step(1);
+      taken = 1;
+      for (int k = 0; k < NUM_LEGS; k++) begin
+        if (pwm_dead_high[n][k] != dead_high || pwm_dead_low[n][k] != dead_low) taken = 0;
+      end
+    end while (!taken);
+    step(2);
+  endtask
 
   // test steps
 
@@ -326,7 +354,7 @@ module tb_prot;
     longint high_off[NUM_LEGS];
     longint low_on[NUM_LEGS];
     bit [GATES_PER_AXIS-1:0] initial_gates;
-    cfg.cfg[n][W_DEAD][15:8] = dead_low[7:0];
+    set_dead(n, int'(cfg.cfg[n][W_DEAD][7:0]), dead_low);
     cfg.safe_state[n] = SAFE_LOW_SHORT;
     step(300);
     while ((axis_gates(n) & 6'b010101) == '0) step(1);
@@ -372,6 +400,8 @@ module tb_prot;
     bound_samples = 0;
     switch_rate = 40;
     conflict_rate = 0;
+    pass_check = '0;
+    pass_checks = 0;
     rst_n = 1'b0;
     cfg.axis_enable = '0;
     cfg.rearm = '0;
@@ -382,7 +412,11 @@ module tb_prot;
       cfg.cfg[n] = '0;
       cfg.safe_state[n] = SAFE_ALL_OFF;
       pwm_state[n] = '0;
-      for (int k = 0; k < NUM_LEGS; k++) pwm_run[n][k] = 0;
+      for (int k = 0; k < NUM_LEGS; k++) begin
+        pwm_run[n][k] = 0;
+        pwm_dead_high[n][k] = 6;
+        pwm_dead_low[n][k] = 10;
+      end
       cfg.cfg[n][W_DEAD]   = 32'h0000_0a06;
       cfg.cfg[n][W_ENABLE] = 32'(ALL_CAUSES);
     end
@@ -429,6 +463,20 @@ module tb_prot;
     rearm(0);
     step(600);
     for (int n = 0; n < NUM_AXES; n++) cfg.cfg[n][W_DEAD] = 32'h0000_0a06;
+    step(300);
+
+    // new dead times reach the guard with each phase's next edge, so it never delays a request
+    expect_true(trip.override == '0, "every axis released before the dead-time changes");
+    pass_check = '1;
+    for (int i = 0; i < 12; i++) begin
+      for (int n = 0; n < NUM_AXES; n++) begin
+        cfg.cfg[n][W_DEAD] = (i % 3 == 2) ? 32'h0000_0a06 : 32'($urandom_range(16'hffff));
+      end
+      step(300 + $urandom_range(300));
+    end
+    pass_check = '0;
+    expect_true(pass_checks > 20000, "requests compared with the gates");
+    for (int n = 0; n < NUM_AXES; n++) set_dead(n, 6, 10);
     step(300);
 
     // re-arm keeps a cause whose condition stays, clears one that has gone

@@ -502,8 +502,11 @@ module tb_pwm;
           m_dead_high_next[n][k] = m_loaded[n].dead_high;
           m_dead_low_next[n][k]  = m_loaded[n].dead_low;
         end
-        dead_high_next = (state != m_last[n][k]) ? m_dead_high_next[n][k] : m_dead_high[n][k];
-        dead_low_next = (state != m_last[n][k]) ? m_dead_low_next[n][k] : m_dead_low[n][k];
+        // dead times come into use at an edge, and follow the taken compares before the start
+        dead_high_next = (state != m_last[n][k] || !m_started[n][k]) ? m_dead_high_next[n][k] :
+            m_dead_high[n][k];
+        dead_low_next = (state != m_last[n][k] || !m_started[n][k]) ? m_dead_low_next[n][k] :
+            m_dead_low[n][k];
         request_next[2*k] = started_next && state &&
             (m_request[n][2*k] || run_next >= dead_high_next);
         request_next[2*k+1] = started_next && !state &&
@@ -621,6 +624,21 @@ module tb_pwm;
         checks++;
         if (gate.request[n] !== want_request) mismatch(n, "request", gate.request[n], want_request);
         if (gate.running[n] !== m_running[n]) mismatch(n, "running", gate.running[n], m_running[n]);
+        // the gate stage's guard gets each started phase's dead times, CFG_PWM_DEAD otherwise
+        for (int k = 0; k < 3; k++) begin
+          int want_high;
+          int want_low;
+          bit in_use;
+          in_use = m_running[n] && m_started[n][k];
+          want_high = in_use ? m_dead_high[n][k] : int'(cfg.cfg[n][W_DEAD][7:0]);
+          want_low = in_use ? m_dead_low[n][k] : int'(cfg.cfg[n][W_DEAD][15:8]);
+          if (int'(gate.dead_high[n][k]) != want_high) begin
+            mismatch(n, $sformatf("guard dead_high %0d", k), gate.dead_high[n][k], want_high);
+          end
+          if (int'(gate.dead_low[n][k]) != want_low) begin
+            mismatch(n, $sformatf("guard dead_low %0d", k), gate.dead_low[n][k], want_low);
+          end
+        end
         if (events.sample_event[n] !== e_sample[n]) begin
           mismatch(n, "sample_event", events.sample_event[n], e_sample[n]);
         end
