@@ -1,22 +1,31 @@
 module tb_dp;
   import sid_pkg::*;
   import sid_ref_pkg::*;
+  import tb_dp_pkg::*;
 
   // job timing, cycles after issue
   localparam int PI_LAST = 92;
   localparam int PI_VREF = 84;
-  localparam int SHORT_LAST = 4;
+  localparam int DEADBEAT_LAST = 107;
+  localparam int DEADBEAT_VREF = 98;
+  localparam int HYST_LAST = 56;
+  localparam int HYST_VREF = 26;
+  localparam int PREP_LAST = 16;
   localparam int PRM_FIRST_READ = 2;
 
-  localparam int RANDOM_JOBS = 10000;
-  localparam int INSIDE_JOBS = 150;
-  localparam real TOLERANCE_LSB = 2.0;
-  localparam longint WATCHDOG_CYCLES = 2_000_000;
-  localparam int MAX_REPORTS = 20;
+  // budgets of the architecture, cycles after issue
+  localparam int DEADBEAT_VREF_BUDGET = 100;
+  localparam int DEADBEAT_BUSY_BUDGET = 110;
+  localparam int PREP_BUSY_BUDGET = 16;
+  localparam int JOB_CYCLES_MAX = 4 * PI_LAST;
 
-  // limits of the random operating points
-  localparam real QUANTITY_BOUND = 2.4;
-  localparam real TWO_PI = 6.283185307179586;
+  // derived coefficients follow coef_active within this many cycles
+  localparam int COEF_SWITCH_CYCLES = 2;
+
+  localparam real TOLERANCE_LSB = 2.0;
+  localparam real COUNT_TOLERANCE = 1.0;
+  localparam longint WATCHDOG_CYCLES = 20_000_000;
+  localparam int MAX_REPORTS = 60;
 
   logic clk;
   logic rst_n;
@@ -46,54 +55,66 @@ module tb_dp;
 
   // test state
   sid_ref_model model;
+  string test_name;
   longint cycle;
   int errors;
   int reports;
   int accuracy_reports;
   int timing_reports;
-  int vref_cycles[4*PI_LAST+2];
-  int done_cycles[4*PI_LAST+2];
   string job_context;
+  string job_dump;
   logic request;
   logic request_last;
   logic reset_last;
   logic busy_last;
   sid_q15_t vref_alpha_last[NUM_AXES];
   sid_q15_t vref_beta_last[NUM_AXES];
+  sid_hyst_ref_t iref_alpha_last[NUM_AXES];
+  sid_hyst_ref_t iref_beta_last[NUM_AXES];
   sid_law_e vref_law_last[NUM_AXES];
   int stray_issues;
   real stray_rate;
-  bit stray_at_done;
 
-  // per-axis settings behind the parameter words
-  typedef struct {
-    sid_prm_words_t prm;
-    real gain[CH_PER_AXIS];
-    longint offset[CH_PER_AXIS];
-    longint full_scale;
-  } axis_setup_t;
+  // deadbeat jobs inside the circle since U was last set afresh (restart, limit, hysteresis, reset)
+  int unlimited_run[NUM_AXES];
+  bit stray_at_done;
 
   axis_setup_t setup[NUM_AXES];
   sid_word_t status_seen[NUM_AXES][ST_DP_WORDS];
 
-  // accuracy figures
-  string field_name[6] = '{"id", "iq", "vd", "vq", "v_alpha", "v_beta"};
-  real max_error[6];
-  real test_max_error[6];
-  int test_over_count[6];
-  real random_max_error[6];
-  int random_over_count[6];
-  int random_limited;
-  int random_unlimited;
-  int over_count[6];
-  int checked_jobs;
-  int limited_jobs;
-  int unlimited_jobs;
+  // shadow sets and coefficient banks as driven by the testbench
+  sid_prm_words_t shadow_set[NUM_AXES];
+  logic [NUM_AXES-1:0] coef_active;
+  int coef_switch_age[NUM_AXES];
+  sid_coef_words_t coef_seen[NUM_AXES];
+
+  // accuracy figures per law and field
+  localparam int FIELDS = 6;
+  string field_name[FIELDS] = '{"id", "iq", "vd", "vq", "v_alpha", "v_beta"};
+  real max_error[FIELDS];
+  real test_max_error[FIELDS];
+  int test_over_count[FIELDS];
+  int over_count[FIELDS];
+  real law_max_error[4][FIELDS];
+  int law_jobs[4];
+  int law_limited[4];
+  int law_unlimited[4];
+  int law_restart[4];
+  int vref_cycles[4][JOB_CYCLES_MAX+2];
+  int done_cycles[4][JOB_CYCLES_MAX+2];
+  int prep_done_cycles[JOB_CYCLES_MAX+2];
   int guarded_jobs;
   int init_jobs;
   int hold_jobs;
   int prepare_jobs;
+  int unmodelled_jobs;
   int flag_skips;
+
+  // figures of the random runs, copied at their end
+  real random_max_error[FIELDS];
+  int random_over_count[FIELDS];
+  int random_limited;
+  int random_unlimited;
 
   // reporting
 
@@ -110,11 +131,13 @@ module tb_dp;
     timing_reports++;
   endfunction
 
-  function automatic void check_q15(int field, real expected, sid_q15_t seen, string where);
+  function automatic void check_q15(int law, int field, real expected, sid_q15_t seen,
+                                    string where);
     real error;
     error = q15_error(expected, seen);
     if (error > max_error[field]) max_error[field] = error;
     if (error > test_max_error[field]) test_max_error[field] = error;
+    if (error > law_max_error[law][field]) law_max_error[law][field] = error;
     if (error > TOLERANCE_LSB) begin
       over_count[field]++;
       test_over_count[field]++;
@@ -130,6 +153,7 @@ module tb_dp;
             error,
             job_context
         );
+      if (accuracy_reports < 3) $display("  job: %s", job_dump);
       accuracy_reports++;
     end
   endfunction
@@ -137,26 +161,36 @@ module tb_dp;
   // random helpers
 
   function automatic real uniform(real low, real high);
-    return low + (high - low) * (real'($urandom) / 4294967296.0);
+    return tb_dp_stimulus::uniform(low, high);
+  endfunction
+
+  function automatic real log_uniform(real low, real high);
+    return tb_dp_stimulus::log_uniform(low, high);
   endfunction
 
   function automatic bit chance(real probability);
-    return uniform(0.0, 1.0) < probability;
+    return tb_dp_stimulus::chance(probability);
   endfunction
 
   function automatic sid_word_t random_word();
-    return sid_word_t'($urandom);
+    return tb_dp_stimulus::random_word();
   endfunction
 
-  // coefficient with random bits outside its fields
   function automatic sid_word_t coef_noisy(real value);
-    sid_word_t word;
-    word = coef_encode(value);
-    return word | (random_word() & 32'hC0FC_0000);
+    return tb_dp_stimulus::coef_noisy(value);
   endfunction
 
   function automatic sid_word_t q15_noisy(real value);
-    return q15_word(value) | (random_word() & 32'hFFFF_0000);
+    return tb_dp_stimulus::q15_noisy(value);
+  endfunction
+
+  function automatic string law_name(int law);
+    case (law)
+      LAW_PI: return "PI";
+      LAW_DEADBEAT: return "deadbeat";
+      LAW_HYST_VAR: return "hysteresis (variable)";
+      default: return "hysteresis (limited)";
+    endcase
   endfunction
 
   // clock and power manager model
@@ -166,6 +200,16 @@ module tb_dp;
     request_last = request;
     reset_last   = rst_n;
     @(negedge clk);
+  endtask
+
+  // checks of every cycle, in one place so that the simulation build stays small
+  bit monitor_on;
+
+  always @(negedge clk) begin
+    if (monitor_on) monitor_cycle();
+  end
+
+  function automatic void monitor_cycle();
     cycle++;
     pm_bus.isolate_dp = !reset_last || !(request_last || busy_last);
     busy_last = job_bus.busy;
@@ -173,31 +217,52 @@ module tb_dp;
     for (int a = 0; a < NUM_AXES; a++) begin
       if (reset_last && vref_bus.valid[a] !== 1'b1 &&
           (vref_bus.v_alpha[a] !== vref_alpha_last[a] || vref_bus.v_beta[a] !== vref_beta_last[a] ||
-           vref_bus.law[a] !== vref_law_last[a]))
-        fail($sformatf("voltage reference of axis %0d changed without valid", a));
+           vref_bus.i_alpha_ref[a] !== iref_alpha_last[a] ||
+           vref_bus.i_beta_ref[a] !== iref_beta_last[a] || vref_bus.law[a] !== vref_law_last[a]))
+        fail($sformatf("voltage or current reference of axis %0d changed without valid", a));
       vref_alpha_last[a] = vref_bus.v_alpha[a];
       vref_beta_last[a]  = vref_bus.v_beta[a];
+      iref_alpha_last[a] = vref_bus.i_alpha_ref[a];
+      iref_beta_last[a]  = vref_bus.i_beta_ref[a];
       vref_law_last[a]   = vref_bus.law[a];
     end
-    for (int a = 0; a < NUM_AXES; a++) begin
-      if (vref_bus.i_alpha_ref[a] !== '0 || vref_bus.i_beta_ref[a] !== '0)
-        fail($sformatf("current reference of axis %0d not zero", a));
-    end
+    check_coef_stable();
     if (cycle > WATCHDOG_CYCLES) begin
       $display("TEST FAILED tb_dp");
-      $error("watchdog: %0d cycles", cycle);
-      $finish;
+      $fatal(1, "watchdog: %0d cycles", cycle);
     end
+  endfunction
+
+  // the readback moves only after coef_active moves or at reset
+  function automatic void check_coef_stable();
+    for (int a = 0; a < NUM_AXES; a++) begin
+      if (coef_switch_age[a] < COEF_SWITCH_CYCLES) begin
+        coef_switch_age[a]++;
+      end else if (reset_last && cfg_bus.dp_coef[a] !== coef_seen[a]) begin
+        fail($sformatf("derived coefficients of axis %0d changed without a bank switch", a));
+      end
+      coef_seen[a] = cfg_bus.dp_coef[a];
+    end
+  endfunction
+
+  task automatic switch_bank(int unsigned axis);
+    coef_active[axis] = !coef_active[axis];
+    cfg_bus.coef_active = coef_active;
+    coef_switch_age[axis] = 0;
   endtask
 
   // job fields hold random values outside the issue cycle
   task automatic scramble_job();
     job_bus.issue = 1'b0;
-    job_bus.kind  = sid_job_kind_e'($urandom_range(1));
-    job_bus.axis  = AXIS_W'($urandom);
-    job_bus.law   = sid_law_e'($urandom_range(3));
-    job_bus.init  = 1'($urandom);
-    job_bus.hold  = 1'($urandom);
+    job_bus.kind = sid_job_kind_e'($urandom_range(1));
+    job_bus.axis = AXIS_W'($urandom);
+    job_bus.law = sid_law_e'($urandom_range(3));
+    job_bus.init = 1'($urandom);
+    job_bus.hold = 1'($urandom);
+    job_bus.restart = 1'($urandom);
+    job_bus.coef_bank = 1'($urandom);
+    job_bus.chunk = PREP_CHUNK_W'($urandom);
+    job_bus.prep_active = 1'($urandom);
     for (int c = 0; c < CH_PER_AXIS; c++) job_bus.sample[c] = SAMPLE_W'($urandom);
     job_bus.sin_park = sid_trig_t'($urandom);
     job_bus.cos_park = sid_trig_t'($urandom);
@@ -206,10 +271,6 @@ module tb_dp;
     job_bus.omega = sid_omega_t'($urandom);
     job_bus.id_ref = sid_q15_t'($urandom);
     job_bus.iq_ref = sid_q15_t'($urandom);
-    for (int c = 0; c < NUM_LEGS; c++) begin
-      for (int a = 0; a < NUM_AXES; a++) switch_bus.ontime[a][c] = sid_period_t'($urandom);
-    end
-    switch_bus.ontime_valid = '0;
   endtask
 
   task automatic drive_job(sid_ref_job_t job);
@@ -219,6 +280,10 @@ module tb_dp;
     job_bus.law = job.law;
     job_bus.init = job.init;
     job_bus.hold = job.hold;
+    job_bus.restart = job.restart;
+    job_bus.coef_bank = job.coef_bank;
+    job_bus.chunk = PREP_CHUNK_W'(job.chunk);
+    job_bus.prep_active = job.prep_active;
     job_bus.sample = job.sample;
     job_bus.sin_park = job.sin_park;
     job_bus.cos_park = job.cos_park;
@@ -234,6 +299,16 @@ module tb_dp;
     for (int a = 0; a < NUM_AXES; a++) begin
       if (a != keep_axis) begin
         for (int w = 0; w < PRM_WORDS; w++) cfg_bus.prm[a][w] = random_word();
+      end
+    end
+  endtask
+
+  // on-times of the axes whose job is not running
+  task automatic scramble_ontime(int unsigned keep_axis);
+    for (int a = 0; a < NUM_AXES; a++) begin
+      if (a != keep_axis) begin
+        for (int k = 0; k < NUM_LEGS; k++) switch_bus.ontime[a][k] = sid_period_t'($urandom);
+        switch_bus.ontime_valid[a] = 1'($urandom);
       end
     end
   endtask
@@ -269,20 +344,21 @@ module tb_dp;
       tick();
       check_idle();
       scramble_job();
+      scramble_ontime(NUM_AXES);
     end
   endtask
 
-  // flags of STATUS word 54, bits [3:0]
-  function automatic logic [3:0] flags_of(sid_ref_job_t job, sid_ref_result_t result);
-    return {job.hold, job.init, result.guarded, result.limited};
+  // flags of STATUS word 54, bits [6:0] with the law
+  function automatic logic [6:0] flags_of(sid_ref_job_t job, sid_ref_result_t result);
+    return {job.restart, job.law, job.hold, job.init, result.guarded, result.limited};
   endfunction
 
   // the limit and guard decisions are left unchecked within a hair of their thresholds
-  function automatic logic [3:0] flag_care(sid_ref_result_t result, sid_prm_words_t prm);
-    logic [3:0] care;
+  function automatic logic [6:0] flag_care(sid_ref_result_t result, sid_prm_words_t prm);
+    logic [6:0] care;
     real magnitude;
     real radius;
-    care = 4'b1111;
+    care = '1;
     radius = prm_q15(prm[PRM_VLIMIT]);
     magnitude = $sqrt(result.norm_d * result.norm_d + result.norm_q * result.norm_q);
     if (abs_real(magnitude - radius) < 1.0e-5 * radius) care[0] = 1'b0;
@@ -290,16 +366,122 @@ module tb_dp;
     return care;
   endfunction
 
-  // one job from issue to the cycle after done, every cycle checked
+  // expected cycles of a program: vref.valid and done, zero where the spec gives no figure
+  function automatic void program_timing(sid_ref_job_t job, output int vref_at, output int last);
+    vref_at = 0;
+    last = 0;
+    if (job.kind == JOB_PREPARE) begin
+      last = PREP_LAST;
+    end else begin
+      case (job.law)
+        LAW_PI: begin
+          vref_at = PI_VREF;
+          last = PI_LAST;
+        end
+        LAW_DEADBEAT: begin
+          vref_at = DEADBEAT_VREF;
+          last = DEADBEAT_LAST;
+        end
+        default: begin
+          vref_at = HYST_VREF;
+          last = HYST_LAST;
+        end
+      endcase
+    end
+  endfunction
+
+  // a deadbeat job needs its bank prepared from the active set
+  function automatic void check_bank(sid_ref_job_t job, sid_prm_words_t prm);
+    sid_prm_words_t source;
+    if (job.kind != JOB_CONTROL || job.law == LAW_PI) return;
+    if (!model.bank_valid[job.axis][job.coef_bank]) begin
+      $fatal(1, "testbench: %s job on axis %0d with bank %0d not prepared", law_name(job.law),
+             job.axis, job.coef_bank);
+    end
+    source = model.bank_set[job.axis][job.coef_bank];
+    for (int w = PRM_R; w <= PRM_TS; w++) begin
+      if (source[w] !== prm[w])
+        $fatal(1, "testbench: bank %0d of axis %0d was prepared from another set", job.coef_bank,
+               job.axis);
+    end
+    if (source[PRM_PERIOD][PERIOD_W-1:0] !== prm[PRM_PERIOD][PERIOD_W-1:0] ||
+        source[PRM_MODE][3:2] !== prm[PRM_MODE][3:2])
+      $fatal(1, "testbench: bank %0d of axis %0d was prepared for another interval",
+             job.coef_bank, job.axis);
+  endfunction
+
+  // Jobs, resets and coefficient checks run through one call each: the simulator that measures
+  // coverage inlines every call of a task with timing, and a copy per test makes its build slow.
+  typedef enum int {
+    SERVE_JOB,
+    SERVE_RESET,
+    SERVE_COEFFICIENTS
+  } serve_e;
+
+  serve_e server_command;
+  sid_ref_job_t server_job;
+  sid_prm_words_t server_prm;
+  int server_lead;
+  sid_ref_result_t server_result;
+  bit server_request;
+  bit server_done;
+
+  initial begin
+    server_request = 1'b0;
+    server_done = 1'b0;
+    forever begin
+      wait (server_request);
+      server_request = 1'b0;
+      case (server_command)
+        SERVE_JOB: run_job_body(server_job, server_prm, server_lead, server_result);
+        SERVE_RESET: apply_reset_body(server_lead);
+        default: check_coefficients_body(server_job.axis);
+      endcase
+      server_done = 1'b1;
+    end
+  end
+
+  task automatic serve(serve_e command);
+    server_command = command;
+    server_done = 1'b0;
+    server_request = 1'b1;
+    wait (server_done);
+  endtask
+
   task automatic run_job(sid_ref_job_t job, sid_prm_words_t prm, int lead,
                          output sid_ref_result_t result);
+    server_job = job;
+    server_prm = prm;
+    server_lead = lead;
+    serve(SERVE_JOB);
+    result = server_result;
+  endtask
+
+  task automatic apply_reset(int length);
+    server_lead = length;
+    serve(SERVE_RESET);
+  endtask
+
+  task automatic check_coefficients(int unsigned axis);
+    server_job.axis = axis;
+    serve(SERVE_COEFFICIENTS);
+  endtask
+
+  // one job from issue to the cycle after done, every cycle checked
+  task automatic run_job_body(sid_ref_job_t job, sid_prm_words_t prm, int lead,
+                              output sid_ref_result_t result);
     int done_at;
     int vref_at;
     int record_at;
     int status_at;
-    bit pi_job;
-    logic [3:0] care;
-    logic [3:0] flags;
+    int expect_vref;
+    int expect_last;
+    int law;
+    bit control;
+    bit modelled;
+    bit voltage_out;
+    logic [6:0] care;
+    logic [6:0] flags;
     logic [CAP_RECORD_W-1:0] record;
     sid_word_t word;
     sid_word_t sent;
@@ -310,20 +492,32 @@ module tb_dp;
       tick();
       check_idle();
       scramble_job();
+      scramble_ontime(NUM_AXES);
     end
 
     // issue cycle: the active words of the job's axis are stale until cycle 2
-    result = model.run(job, prm);
-    pi_job = (job.kind == JOB_CONTROL) && (job.law == LAW_PI);
+    check_bank(job, prm);
+    result = model.run(job, prm, shadow_set[job.axis]);
+    control = job.kind == JOB_CONTROL;
+    law = control ? int'(job.law) : 0;
+    modelled = control && result.modelled;
+    voltage_out = modelled && (job.law == LAW_PI || job.law == LAW_DEADBEAT);
+    program_timing(job, expect_vref, expect_last);
 
-    if (!result.modelled && pi_job) fail("model does not cover a PI job");
     care = flag_care(result, prm);
     flags = flags_of(job, result);
+    if (job.kind == JOB_CONTROL) begin
+      if (job.restart || result.limited || job.law != LAW_DEADBEAT) unlimited_run[job.axis] = 0;
+      else if (!job.hold) unlimited_run[job.axis]++;
+    end
     job_context = $sformatf(
-        "axis %0d init %0d hold %0d: V %.6f, unlimited |v| %.6f, |m| %.6f, limit %.6f, k %.6f, I %.6f %.6f",
+        "%s job, axis %0d init %0d hold %0d restart %0d, %0d unlimited deadbeat jobs in a row: V %.6f, unlimited |v| %.6f, |m| %.6f, limit %.6f, k %.6f, i1 %.6f %.6f",
+        control ? law_name(law) : "preparation",
         job.axis,
         job.init,
         job.hold,
+        job.restart,
+        unlimited_run[job.axis],
         result.vdc_guarded,
         $sqrt(
             result.volt_d * result.volt_d + result.volt_q * result.volt_q
@@ -335,12 +529,23 @@ module tb_dp;
             prm[PRM_VLIMIT]
         ),
         result.scale,
-        result.next.integ_d,
-        result.next.integ_q
+        result.next_id,
+        result.next_iq
     );
+    job_dump = $sformatf(
+        "samples %0d %0d %0d %0d, sin/cos park %h %h, out %h %h, omega %h, refs %h %h, on-times %0d %0d %0d; U before %.9f %.9f; words 17..24 %h %h %h %h %h %h %h %h",
+        job.sample[0], job.sample[1], job.sample[2], job.sample[3], job.sin_park, job.cos_park,
+        job.sin_out, job.cos_out, job.omega, job.id_ref, job.iq_ref, job.ontime[0], job.ontime[1],
+        job.ontime[2], result.applied_in_d, result.applied_in_q, prm[17], prm[18], prm[19],
+        prm[20], prm[21], prm[22], prm[23], prm[24]);
     drive_job(job);
-    for (int w = 0; w < PRM_WORDS; w++) cfg_bus.prm[job.axis][w] = random_word();
+    if (job.kind == JOB_PREPARE && job.prep_active) cfg_bus.prm[job.axis] = prm;
+    else for (int w = 0; w < PRM_WORDS; w++) cfg_bus.prm[job.axis][w] = random_word();
     scramble_prm(job.axis);
+    cfg_bus.prm_shadow = shadow_set;
+    scramble_ontime(job.axis);
+    for (int k = 0; k < NUM_LEGS; k++) switch_bus.ontime[job.axis][k] = sid_period_t'(job.ontime[k]);
+    switch_bus.ontime_valid[job.axis] = 1'b1;
 
     done_at = 0;
     vref_at = 0;
@@ -352,6 +557,7 @@ module tb_dp;
       tick();
       request = chance(0.2);
       scramble_job();
+      scramble_ontime(NUM_AXES);
       if (job_bus.busy === 1'b1 && (job_bus.done === 1'b1 ? stray_at_done : chance(
               stray_rate
           ))) begin
@@ -359,7 +565,7 @@ module tb_dp;
         stray_issues++;
       end
       if (r == PRM_FIRST_READ) cfg_bus.prm[job.axis] = prm;
-      if (r > 4 * PI_LAST) begin
+      if (r > JOB_CYCLES_MAX) begin
         fail("job without done");
         break;
       end
@@ -372,48 +578,35 @@ module tb_dp;
       else if (job_bus.done !== 1'b0)
         fail($sformatf("done %b at cycle %0d of a job", job_bus.done, r));
 
-      // voltage reference
+      // voltage or current reference
       if (vref_bus.valid !== '0) begin
-        if (!pi_job || job.hold || vref_at != 0 ||
+        if (!modelled || !result.vref_valid || vref_at != 0 ||
             vref_bus.valid !== (NUM_AXES'(1) << job.axis)) begin
           fail($sformatf("vref.valid %b at cycle %0d of a job", vref_bus.valid, r));
         end else begin
           vref_at = r;
-          sent = {vref_bus.v_beta[job.axis], vref_bus.v_alpha[job.axis]};
           if (vref_bus.law[job.axis] !== job.law) fail("vref.law differs from job.law");
-          check_q15(4, result.v_alpha, vref_bus.v_alpha[job.axis], "vref");
-          check_q15(5, result.v_beta, vref_bus.v_beta[job.axis], "vref");
+          sent = {vref_bus.v_beta[job.axis], vref_bus.v_alpha[job.axis]};
+          check_q15(law, 4, result.v_alpha, vref_bus.v_alpha[job.axis], "vref");
+          check_q15(law, 5, result.v_beta, vref_bus.v_beta[job.axis], "vref");
+          if (!voltage_out) check_counts(result, vref_bus.i_alpha_ref[job.axis],
+                                         vref_bus.i_beta_ref[job.axis]);
         end
+      end
+      if (vref_bus.valid[job.axis] === 1'b1 && voltage_out) begin
+        if (vref_bus.i_alpha_ref[job.axis] !== iref_alpha_last[job.axis] ||
+            vref_bus.i_beta_ref[job.axis] !== iref_beta_last[job.axis])
+          fail("current reference moved with a voltage reference");
       end
 
       // record
       if (record_bus.valid !== 1'b0) begin
-        if (!pi_job || record_at != 0 || record_bus.valid !== 1'b1) begin
+        if (!modelled || !result.record_valid || record_at != 0 || record_bus.valid !== 1'b1) begin
           fail($sformatf("rec.valid %b at cycle %0d of a job", record_bus.valid, r));
         end else begin
           record_at = r;
           record = record_bus.data;
-          check_q15(0, result.id, record[15:0], "record");
-          check_q15(1, result.iq, record[31:16], "record");
-          check_q15(2, result.vd, record[47:32], "record");
-          check_q15(3, result.vq, record[63:48], "record");
-          if (record[79:64] !== q15_encode(trig_value(job.sin_park)))
-            fail($sformatf(
-                 "record sine %h, expected %h", record[79:64], q15_encode(trig_value(job.sin_park))
-                 ));
-          if (record[95:80] !== q15_encode(trig_value(job.cos_park)))
-            fail(
-                $sformatf(
-                "record cosine %h, expected %h", record[95:80], q15_encode(trig_value(job.cos_park))
-                ));
-          if (record[97:96] !== AXIS_W'(job.axis)) fail("record axis");
-          if (record[99:98] !== job.law) fail("record law");
-          if ((record[103:100] & care) !== (flags & care))
-            fail($sformatf("record flags %b, expected %b", record[103:100], flags));
-          if (record[111:104] !== '0) fail("record bits [111:104] not zero");
-          if (record[127:112] !== 16'(result.next.jobs))
-            fail($sformatf(
-                 "record job count %0d, expected %0d", record[127:112], 16'(result.next.jobs)));
+          check_record(job, result, record, care, flags);
         end
       end
 
@@ -421,7 +614,7 @@ module tb_dp;
       check_status_stable(job.axis);
       for (int w = 0; w < ST_DP_WORDS; w++) begin
         if (cfg_bus.dp_status[job.axis][w] !== status_seen[job.axis][w]) begin
-          if (!pi_job || (status_at != 0 && status_at != r)) begin
+          if (!modelled || (status_at != 0 && status_at != r)) begin
             fail($sformatf(
                  "STATUS word %0d of axis %0d changed at cycle %0d of a job",
                  ST_DP_FIRST + w,
@@ -436,23 +629,39 @@ module tb_dp;
     end
 
     // timing
-    if (pi_job) begin
-      if (!job.hold) vref_cycles[vref_at]++;
-      done_cycles[done_at]++;
-      if (!job.hold && vref_at != PI_VREF)
+    if (job.kind == JOB_PREPARE) begin
+      prep_done_cycles[done_at]++;
+      if (done_at > PREP_BUSY_BUDGET)
+        timing_fail($sformatf("preparation chunk busy for %0d cycles", done_at));
+      if (expect_last != 0 && done_at != expect_last)
+        timing_fail($sformatf("done of a preparation chunk at cycle %0d", done_at));
+    end else if (modelled) begin
+      if (result.vref_valid) vref_cycles[law][vref_at]++;
+      done_cycles[law][done_at]++;
+      if (result.vref_valid && vref_at == 0) timing_fail("no vref.valid");
+      if (result.vref_valid && expect_vref != 0 && vref_at != expect_vref)
         timing_fail($sformatf("vref.valid at cycle %0d", vref_at));
-      if (done_at != PI_LAST) timing_fail($sformatf("done at cycle %0d", done_at));
+      if (expect_last != 0 && done_at != expect_last)
+        timing_fail($sformatf("done at cycle %0d", done_at));
+      if (job.law == LAW_DEADBEAT) begin
+        if (result.vref_valid && vref_at > DEADBEAT_VREF_BUDGET)
+          timing_fail($sformatf("deadbeat vref.valid at cycle %0d, budget %0d", vref_at,
+                                DEADBEAT_VREF_BUDGET));
+        if (done_at > DEADBEAT_BUSY_BUDGET)
+          timing_fail($sformatf("deadbeat job busy for %0d cycles, budget %0d", done_at,
+                                DEADBEAT_BUSY_BUDGET));
+      end
       if (record_at != done_at)
         timing_fail($sformatf("rec.valid at cycle %0d, done at %0d", record_at, done_at));
       if (status_at != done_at && status_at != done_at + 1)
         timing_fail($sformatf("STATUS update at cycle %0d, done at %0d", status_at, done_at));
-    end else if (done_at != SHORT_LAST) begin
-      timing_fail($sformatf("done of a short job at cycle %0d", done_at));
+    end else begin
+      unmodelled_jobs++;
     end
 
     // status content
-    if (pi_job) begin
-      if (care != 4'b1111) flag_skips++;
+    if (modelled) begin
+      if (care != '1) flag_skips++;
       for (int w = 0; w < 4; w++) begin
         word = status_seen[job.axis][w];
         if (word !== sid_word_t'($signed(word[15:0])))
@@ -465,18 +674,20 @@ module tb_dp;
                record[16*w+:16]
                ));
       end
-      word = status_seen[job.axis][4];
-      if (job.hold) begin
-        check_q15(4, result.v_alpha, word[15:0], "status");
-        check_q15(5, result.v_beta, word[31:16], "status");
-      end else if (word !== sent) begin
-        fail($sformatf("STATUS word 52 %h differs from the reference sent %h", word, sent));
+      begin
+        word = status_seen[job.axis][4];
+        if (job.hold) begin
+          check_q15(law, 4, result.v_alpha, word[15:0], "status");
+          check_q15(law, 5, result.v_beta, word[31:16], "status");
+        end else if (word !== sent) begin
+          fail($sformatf("STATUS word 52 %h differs from the reference sent %h", word, sent));
+        end
       end
       word = status_seen[job.axis][5];
       if (abs_real(wide_value(word) - result.vdc_guarded) > 4.0 * pow2(-20))
         fail($sformatf("STATUS word 53 %h, expected %f", word, result.vdc_guarded));
       word = status_seen[job.axis][6];
-      if ((word[3:0] & care) !== (flags & care) || word[5:4] !== job.law || word[31:6] !== '0)
+      if ((word[6:0] & care) !== (flags & care) || word[31:7] !== '0)
         fail($sformatf("STATUS word 54 %h, expected flags %b", word, flags));
       word = status_seen[job.axis][7];
       if (word !== sid_word_t'(result.next.jobs))
@@ -484,29 +695,87 @@ module tb_dp;
     end
 
     // counts
-    if (pi_job) begin
-      checked_jobs++;
-      if (result.limited) limited_jobs++;
-      else unlimited_jobs++;
+    if (job.kind == JOB_PREPARE) begin
+      prepare_jobs++;
+    end else if (modelled) begin
+      law_jobs[law]++;
+      if (result.limited) law_limited[law]++;
+      else law_unlimited[law]++;
+      if (job.restart) law_restart[law]++;
       if (result.guarded) guarded_jobs++;
       if (job.init) init_jobs++;
       if (job.hold) hold_jobs++;
-    end else begin
-      prepare_jobs++;
     end
   endtask
 
+  // comparator counts of the hysteresis references
+  real count_max_error;
+  int count_checks;
+
+  function automatic void check_counts(sid_ref_result_t result, sid_hyst_ref_t alpha,
+                                       sid_hyst_ref_t beta);
+    real error[2];
+    error[0] = abs_real(real'(alpha) - real'(result.iref_alpha));
+    error[1] = abs_real(real'(beta) - real'(result.iref_beta));
+    count_checks++;
+    for (int k = 0; k < 2; k++) begin
+      if (error[k] > count_max_error) count_max_error = error[k];
+      if (error[k] > COUNT_TOLERANCE) begin
+        errors++;
+        if (accuracy_reports < MAX_REPORTS)
+          $display("ERROR: cycle %0d: vref.i_%s_ref %0d, expected %0d (exact %.3f); %s", cycle,
+                   k == 0 ? "alpha" : "beta", k == 0 ? alpha : beta,
+                   k == 0 ? result.iref_alpha : result.iref_beta,
+                   k == 0 ? result.iref_alpha_exact : result.iref_beta_exact, job_context);
+        accuracy_reports++;
+      end
+    end
+  endfunction
+
+  task automatic check_record(sid_ref_job_t job, sid_ref_result_t result,
+                              logic [CAP_RECORD_W-1:0] record, logic [6:0] care,
+                              logic [6:0] flags);
+    int law;
+    law = int'(job.law);
+    check_q15(law, 0, result.id, record[15:0], "record");
+    check_q15(law, 1, result.iq, record[31:16], "record");
+    check_q15(law, 2, result.vd, record[47:32], "record");
+    check_q15(law, 3, result.vq, record[63:48], "record");
+    if (record[79:64] !== q15_encode(trig_value(job.sin_park)))
+      fail($sformatf(
+           "record sine %h, expected %h", record[79:64], q15_encode(trig_value(job.sin_park))));
+    if (record[95:80] !== q15_encode(trig_value(job.cos_park)))
+      fail($sformatf(
+           "record cosine %h, expected %h", record[95:80], q15_encode(trig_value(job.cos_park))));
+    if (record[97:96] !== AXIS_W'(job.axis)) fail("record axis");
+    if (record[99:98] !== job.law) fail("record law");
+    if ((record[103:100] & care[3:0]) !== (flags[3:0] & care[3:0]))
+      fail($sformatf("record flags %b, expected %b", record[103:100], flags[3:0]));
+    if (record[104] !== job.restart) fail("record restart bit");
+    if (record[111:105] !== '0) fail("record bits [111:105] not zero");
+    if (record[127:112] !== 16'(result.next.jobs))
+      fail($sformatf(
+           "record loop counter %0d, expected %0d", record[127:112], 16'(result.next.jobs)));
+  endtask
+
   // core reset for a number of cycles, checked in every cycle
-  task automatic apply_reset(int length);
+  task automatic apply_reset_body(int length);
     rst_n = 1'b0;
     for (int r = 0; r < length; r++) begin
       tick();
       scramble_job();
+      scramble_ontime(NUM_AXES);
       check_reset_outputs(r == length - 1);
     end
     rst_n = 1'b1;
     model.reset();
     foreach (status_seen[a, w]) status_seen[a][w] = '0;
+    foreach (unlimited_run[a]) unlimited_run[a] = 0;
+    foreach (coef_seen[a]) coef_seen[a] = cfg_bus.dp_coef[a];
+
+    // the scheduler's bank bits reset with the datapath
+    coef_active = '0;
+    cfg_bus.coef_active = coef_active;
   endtask
 
   task automatic check_reset_outputs(bit full);
@@ -517,6 +786,10 @@ module tb_dp;
       for (int a = 0; a < NUM_AXES; a++) begin
         if (vref_bus.v_alpha[a] !== '0 || vref_bus.v_beta[a] !== '0)
           fail($sformatf("voltage reference of axis %0d not cleared by reset", a));
+        if (vref_bus.i_alpha_ref[a] !== '0 || vref_bus.i_beta_ref[a] !== '0)
+          fail($sformatf("current reference of axis %0d not cleared by reset", a));
+        if (cfg_bus.dp_coef[a] !== '0)
+          fail($sformatf("derived coefficients of axis %0d not cleared by reset", a));
         for (int w = 0; w < ST_DP_WORDS; w++) begin
           if (cfg_bus.dp_status[a][w] !== '0)
             fail($sformatf("STATUS word %0d of axis %0d not cleared by reset", ST_DP_FIRST + w, a));
@@ -528,495 +801,37 @@ module tb_dp;
   // stimulus
 
   function automatic sid_ref_job_t empty_job(int unsigned axis);
-    sid_ref_job_t job;
-    job = '{default: 0, kind: JOB_CONTROL, law: LAW_PI};
-    job.axis = axis;
-    return job;
+    return tb_dp_stimulus::empty_job(axis);
   endfunction
 
-  // realistic parameter set of one axis
   function automatic axis_setup_t draw_setup();
-    axis_setup_t s;
-    int osr;
-    real scale;
-    sid_prm_mode_t mode;
-    real frequency;
-
-    osr = 16 << $urandom_range(4);
-    s.full_scale = longint'(osr) * osr * osr / 2;
-    for (int c = 0; c < CH_PER_AXIS; c++) begin
-      scale = (c == VDC_CH) ? uniform(1.5, 2.5) : uniform(1.25, 2.5);
-      s.prm[PRM_GAIN0+c] = coef_noisy(scale / real'(s.full_scale));
-      s.gain[c] = coef_value(s.prm[PRM_GAIN0+c]);
-      s.offset[c] = longint'($floor(uniform(-0.02, 0.02) * real'(s.full_scale)));
-      s.prm[PRM_OFFSET0+c] = (sid_word_t'(s.offset[c]) & 32'h01FF_FFFF) |
-          (random_word() & 32'hFE00_0000);
-    end
-
-    mode = sid_prm_mode_t'(random_word());
-    mode.law = LAW_PI;
-    mode.ff_enable = chance(0.75);
-    s.prm[PRM_MODE] = sid_word_t'(mode);
-    s.prm[PRM_PERIOD] = random_word();
-    s.prm[PRM_TIMER] = random_word();
-    s.prm[PRM_VLIMIT] = q15_noisy(uniform(0.45, 0.98));
-    s.prm[PRM_KP_D] = coef_noisy(uniform(0.3, 2.5));
-    s.prm[PRM_KI_D] = coef_noisy(uniform(0.002, 0.3));
-    s.prm[PRM_KP_Q] = coef_noisy(uniform(0.3, 2.5));
-    s.prm[PRM_KI_Q] = coef_noisy(uniform(0.002, 0.3));
-    s.prm[PRM_KB] = coef_noisy(uniform(0.05, 1.0));
-    s.prm[PRM_R] = coef_noisy(uniform(0.005, 0.1));
-    s.prm[PRM_LD] = coef_noisy(uniform(0.05, 0.8));
-    s.prm[PRM_LQ] = coef_noisy(uniform(0.05, 0.8));
-    s.prm[PRM_PSI] = coef_noisy(uniform(0.4, 1.0));
-    s.prm[PRM_TS] = coef_noisy(uniform(0.005, 0.1));
-    frequency = uniform(100.0, 3000.0);
-    s.prm[PRM_WSCALE] = coef_noisy(400.0e6 / frequency);
-    s.prm[PRM_VDC_MIN] = q15_noisy(uniform(0.3, 0.45));
-    for (int w = PRM_VDC_MIN + 1; w < PRM_WORDS; w++) s.prm[w] = random_word();
-    return s;
+    return tb_dp_stimulus::draw_setup();
   endfunction
 
-  function automatic sid_sample_t to_sample(axis_setup_t s, int c, real value);
-    real raw;
-    raw = $floor(value / s.gain[c] + 0.5) + real'(s.offset[c]);
-    raw = clamp(raw, -real'(s.full_scale), real'(s.full_scale) - 1.0);
-    return sid_sample_t'(longint'(raw));
+  function automatic void draw_machine(ref axis_setup_t s);
+    s = tb_dp_stimulus::draw_machine(s);
   endfunction
 
-  // samples, pairs and speed of one operating point
   function automatic void operating_point(ref sid_ref_job_t job, input axis_setup_t s, real id,
                                           real iq, real turns, real vdc, real speed_pu);
-    real park;
-    real out;
-    real i_alpha;
-    real i_beta;
-    real zero;
-    park = TWO_PI * turns;
-    out = park + TWO_PI * uniform(-0.05, 0.05);
-    i_alpha = id * $cos(park) - iq * $sin(park);
-    i_beta = id * $sin(park) + iq * $cos(park);
-    zero = uniform(-0.05, 0.05);
-    job.sample[0] = to_sample(s, 0, i_alpha + zero);
-    job.sample[1] = to_sample(s, 1, -0.5 * i_alpha + 0.5 * SQRT3 * i_beta + zero);
-    job.sample[2] = to_sample(s, 2, -0.5 * i_alpha - 0.5 * SQRT3 * i_beta + zero);
-    job.sample[VDC_CH] = to_sample(s, VDC_CH, vdc);
-    job.sin_park = trig_encode($sin(park));
-    job.cos_park = trig_encode($cos(park));
-    job.sin_out = trig_encode($sin(out));
-    job.cos_out = trig_encode($cos(out));
-    job.omega = omega_encode(speed_pu / coef_value(s.prm[PRM_WSCALE]));
+    job = tb_dp_stimulus::operating_point(job, s, id, iq, turns, vdc, speed_pu);
   endfunction
 
-  // every quantity of the law inside the format with margin
-  function automatic bit in_bounds(sid_ref_result_t r);
-    return $sqrt(r.volt_d * r.volt_d + r.volt_q * r.volt_q) <= QUANTITY_BOUND &&
-        $sqrt(r.norm_d * r.norm_d + r.norm_q * r.norm_q) <= QUANTITY_BOUND &&
-        abs_real(r.next.integ_d) <= QUANTITY_BOUND && abs_real(r.next.integ_q) <= QUANTITY_BOUND;
-  endfunction
-
-  // references that put the unlimited voltage at a target, as a fraction of the dc link
-  function automatic bit aim(ref sid_ref_job_t job, input sid_prm_words_t prm, real target_d,
-                             real target_q);
-    sid_ref_result_t probe;
-    real error_d;
-    real error_q;
-    real ref_d;
-    real ref_q;
-    job.id_ref = '0;
-    job.iq_ref = '0;
-    probe = model.predict(job, prm);
-    error_d =
-        (target_d * probe.vdc_guarded - (probe.prop_d - coef_value(prm[PRM_KP_D]) * probe.error_d) -
-         model.state[job.axis].integ_d) / coef_value(prm[PRM_KP_D]);
-    error_q =
-        (target_q * probe.vdc_guarded - (probe.prop_q - coef_value(prm[PRM_KP_Q]) * probe.error_q) -
-         model.state[job.axis].integ_q) / coef_value(prm[PRM_KP_Q]);
-    ref_d = probe.id + error_d;
-    ref_q = probe.iq + error_q;
-    if (ref_d < -1.0 || ref_d > 0.9999 || ref_q < -1.0 || ref_q > 0.9999) return 1'b0;
-    job.id_ref = q15_encode(ref_d);
-    job.iq_ref = q15_encode(ref_q);
-    return in_bounds(model.predict(job, prm));
-  endfunction
-
-  // one random PI job on a random axis
-  function automatic sid_ref_job_t draw_job(int unsigned axis);
+  // preparation of one axis: every chunk in order into the inactive bank, then the switch
+  task automatic prepare_axis(int unsigned axis, sid_prm_words_t prm, bit from_active = 1'b0);
+    sid_ref_result_t result;
     sid_ref_job_t job;
-    real magnitude;
-    real direction;
-    real radius;
-    real vdc;
-    real vdc_min;
-    real id;
-    real iq;
-    bit ok;
-    axis_setup_t s;
-
-    s = setup[axis];
-    radius = prm_q15(s.prm[PRM_VLIMIT]);
-    vdc_min = prm_q15(s.prm[PRM_VDC_MIN]);
-    for (int attempt = 0; attempt < 100; attempt++) begin
+    for (int c = 0; c < PREP_CHUNKS; c++) begin
       job = empty_job(axis);
-      magnitude = $sqrt(uniform(0.0, 1.0));
-      direction = uniform(0.0, TWO_PI);
-      id = magnitude * $cos(direction);
-      iq = magnitude * $sin(direction);
-      vdc = chance(0.05) ? uniform(-0.2, vdc_min) : uniform(0.5, 1.2);
-      operating_point(job, s, id, iq, uniform(0.0, 1.0), vdc, uniform(-1.2, 1.2));
-
-      if (chance(0.04)) begin
-        job.init = 1'b1;
-        job.id_ref = q15_encode(uniform(-1.0, 0.99));
-        job.iq_ref = q15_encode(uniform(-1.0, 0.99));
-        ok = in_bounds(model.predict(job, s.prm));
-      end else if (chance(0.04)) begin
-        job.hold = 1'b1;
-        job.id_ref = q15_encode(uniform(-1.0, 0.99));
-        job.iq_ref = q15_encode(uniform(-1.0, 0.99));
-        ok = in_bounds(model.predict(job, s.prm));
-      end else begin
-        if (chance(0.55)) magnitude = radius * 0.97 * $sqrt(uniform(0.0, 1.0));
-        else magnitude = radius * uniform(1.03, 2.2);
-        direction = uniform(0.0, TWO_PI);
-        ok = aim(job, s.prm, magnitude * $cos(direction), magnitude * $sin(direction));
-      end
-      if (ok) return job;
+      job.kind = JOB_PREPARE;
+      job.chunk = c;
+      job.coef_bank = !coef_active[axis];
+      job.prep_active = from_active;
+      if (!from_active) shadow_set[axis] = prm;
+      else for (int w = 0; w < PRM_WORDS; w++) shadow_set[axis][w] = random_word();
+      run_job(job, prm, $urandom_range(2), result);
     end
-    $fatal(1, "no operating point inside the format for axis %0d", axis);
-    return job;
-  endfunction
-
-  // directed tests
-
-  // fixed parameter set with round values
-  function automatic axis_setup_t plain_setup();
-    axis_setup_t   s;
-    sid_prm_mode_t mode;
-    s.prm = '0;
-    s.full_scale = 64'd1 << 23;
-    for (int c = 0; c < CH_PER_AXIS; c++) begin
-      s.prm[PRM_GAIN0+c] = coef_encode(2.0 / real'(s.full_scale));
-      s.gain[c] = coef_value(s.prm[PRM_GAIN0+c]);
-      s.offset[c] = 0;
-    end
-    mode = '0;
-    mode.law = LAW_PI;
-    mode.ff_enable = 1'b1;
-    s.prm[PRM_MODE] = sid_word_t'(mode);
-    s.prm[PRM_VLIMIT] = q15_word(0.55);
-    s.prm[PRM_KP_D] = coef_encode(1.0);
-    s.prm[PRM_KI_D] = coef_encode(0.1);
-    s.prm[PRM_KP_Q] = coef_encode(1.0);
-    s.prm[PRM_KI_Q] = coef_encode(0.1);
-    s.prm[PRM_KB] = coef_encode(0.5);
-    s.prm[PRM_LD] = coef_encode(0.3);
-    s.prm[PRM_LQ] = coef_encode(0.4);
-    s.prm[PRM_PSI] = coef_encode(0.8);
-    s.prm[PRM_WSCALE] = coef_encode(400.0e6 / 1000.0);
-    s.prm[PRM_VDC_MIN] = q15_word(0.4);
-    return s;
-  endfunction
-
-  function automatic sid_ref_job_t plain_job(int unsigned axis, axis_setup_t s, real id, real iq,
-                                             real id_ref, real iq_ref, real vdc);
-    sid_ref_job_t job;
-    job = empty_job(axis);
-    operating_point(job, s, id, iq, 0.125, vdc, 0.3);
-    job.id_ref = q15_encode(id_ref);
-    job.iq_ref = q15_encode(iq_ref);
-    return job;
-  endfunction
-
-  task automatic test_after_reset();
-    sid_ref_result_t result;
-    axis_setup_t s;
-    int errors_before;
-    errors_before = errors;
-    s = plain_setup();
-    apply_reset(4);
-    run_job(plain_job(2, s, 0.2, -0.1, 0.0, 0.3, 1.0), s.prm, 0, result);
-    report_directed("issue in the first cycle after reset", errors_before);
-  endtask
-
-  task automatic test_short_jobs();
-    sid_ref_result_t result;
-    sid_ref_job_t job;
-    axis_setup_t s;
-    int errors_before;
-    errors_before = errors;
-    s = plain_setup();
-    run_job(plain_job(1, s, 0.1, 0.2, 0.0, 0.4, 0.9), s.prm, 1, result);
-    job = plain_job(1, s, 0.5, 0.5, -0.5, 0.9, 0.9);
-    job.kind = JOB_PREPARE;
-    run_job(job, s.prm, 0, result);
-    job.kind = JOB_CONTROL;
-    for (int law = LAW_DEADBEAT; law <= LAW_HYST_LIM; law++) begin
-      job.law = sid_law_e'(law);
-      run_job(job, s.prm, 0, result);
-    end
-    run_job(plain_job(1, s, 0.1, 0.2, 0.0, 0.4, 0.9), s.prm, 2, result);
-    report_directed("preparation and other-law jobs: 4 cycles, no output, state kept",
-                    errors_before);
-  endtask
-
-  task automatic test_init();
-    sid_ref_result_t result;
-    sid_ref_result_t previous;
-    sid_ref_job_t job;
-    axis_setup_t s;
-    int errors_before;
-    errors_before = errors;
-    s = plain_setup();
-    s.prm[PRM_VLIMIT] = q15_word(0.9);
-    for (int k = 0; k < 6; k++)
-      run_job(plain_job(3, s, 0.1, 0.2, 0.05, 0.35, 1.0), s.prm, 0, previous);
-
-    // changed error, same dc link: output equals the last applied voltage
-    job = plain_job(3, s, -0.4, 0.6, 0.3, -0.2, 1.0);
-    job.init = 1'b1;
-    run_job(job, s.prm, 0, result);
-    if (abs_real(result.vd - previous.vd) > 1.0e-9 || abs_real(result.vq - previous.vq) > 1.0e-9)
-      fail("model: init output differs from the last applied voltage");
-    if (q15_error(
-            previous.vd, status_seen[3][2][15:0]
-        ) > TOLERANCE_LSB || q15_error(
-            previous.vq, status_seen[3][3][15:0]
-        ) > TOLERANCE_LSB)
-      fail("init job output is not the last applied voltage");
-
-    // unchanged error afterwards moves the output by the integral step only
-    run_job(plain_job(3, s, -0.4, 0.6, 0.3, -0.2, 1.0), s.prm, 0, result);
-
-    // lower dc link: the preload is limited by the circle at the present voltage
-    s.prm[PRM_VLIMIT] = q15_word(0.5);
-    job = plain_job(3, s, 0.0, 0.0, 0.0, 0.0, 0.6);
-    job.init = 1'b1;
-    run_job(job, s.prm, 0, result);
-    run_job(plain_job(3, s, 0.0, 0.0, 0.0, 0.0, 0.6), s.prm, 0, result);
-    report_directed("init: bumpless preload from the last applied voltage", errors_before);
-  endtask
-
-  task automatic test_hold();
-    sid_ref_result_t result;
-    sid_ref_result_t applied;
-    sid_ref_job_t job;
-    axis_setup_t s;
-    int errors_before;
-    errors_before = errors;
-    s = plain_setup();
-    for (int k = 0; k < 4; k++)
-      run_job(plain_job(0, s, 0.1, 0.1, 0.2, 0.5, 0.8), s.prm, 0, applied);
-    for (int k = 0; k < 5; k++) begin
-      job = plain_job(0, s, uniform(-0.8, 0.8), uniform(-0.8, 0.8), uniform(-0.9, 0.9),
-                      uniform(-0.9, 0.9), 0.8);
-      job.hold = 1'b1;
-      run_job(job, s.prm, k % 2, result);
-      if (q15_error(
-              applied.vd, status_seen[0][2][15:0]
-          ) > TOLERANCE_LSB || q15_error(
-              applied.vq, status_seen[0][3][15:0]
-          ) > TOLERANCE_LSB)
-        fail("hold job does not reproduce the preload");
-    end
-    job = plain_job(0, s, 0.3, -0.3, 0.0, 0.0, 0.8);
-    job.init = 1'b1;
-    run_job(job, s.prm, 0, result);
-    if (q15_error(
-            applied.vd, status_seen[0][2][15:0]
-        ) > TOLERANCE_LSB || q15_error(
-            applied.vq, status_seen[0][3][15:0]
-        ) > TOLERANCE_LSB)
-      fail("init job after hold does not start from the last applied voltage");
-    report_directed("hold: no reference, integrators and last voltage kept", errors_before);
-  endtask
-
-  // constant error into the circle, then reversed; returns saturated jobs after the reversal
-  task automatic windup_run(real back_gain, int push, output int recovery);
-    sid_ref_result_t result;
-    axis_setup_t s;
-    s = plain_setup();
-    s.prm[PRM_KB] = coef_encode(back_gain);
-    s.prm[PRM_KI_Q] = coef_encode(0.08);
-    apply_reset(2);
-    for (int k = 0; k < push; k++) begin
-      run_job(plain_job(2, s, 0.0, 0.0, 0.0, 0.9, 1.0), s.prm, 0, result);
-      if (!status_seen[2][6][0]) fail("saturated job without the limit flag");
-    end
-    recovery = -1;
-    for (int k = 0; k < 30; k++) begin
-      run_job(plain_job(2, s, 0.0, 0.3, 0.0, 0.0, 1.0), s.prm, 0, result);
-      if (recovery < 0 && $signed(status_seen[2][3]) < 0.9 * 0.55 * Q15_SCALE) recovery = k;
-    end
-  endtask
-
-  task automatic test_windup();
-    int with_back;
-    int without_back;
-    int errors_before;
-    errors_before = errors;
-    windup_run(0.5, 40, with_back);
-    windup_run(0.0, 15, without_back);
-    $display(
-        "anti-windup: jobs on the limit after the error reversal: %0d with Kb = 0.5, %0d with Kb = 0",
-        with_back, without_back);
-    if (with_back != 0) fail("back-calculation does not leave the limit at once");
-    if (without_back <= with_back + 5) fail("no windup seen without back-calculation");
-    report_directed("anti-windup over 40 saturated jobs", errors_before);
-  endtask
-
-  // inside the circle k is one, so the back-calculation gain must not change any output
-  task automatic inside_run(real back_gain, output sid_q15_t volts[2][INSIDE_JOBS]);
-    sid_ref_result_t result;
-    axis_setup_t s;
-    s = plain_setup();
-    s.prm[PRM_KB] = coef_encode(back_gain);
-    s.prm[PRM_VLIMIT] = q15_word(0.98);
-    apply_reset(2);
-    for (int k = 0; k < INSIDE_JOBS; k++) begin
-      run_job(plain_job(0, s, 0.0, 0.0, 0.01, -0.01, 0.5), s.prm, 0, result);
-      if (result.limited) fail("inside-circle run reached the limit");
-      volts[0][k] = status_seen[0][2][15:0];
-      volts[1][k] = status_seen[0][3][15:0];
-    end
-  endtask
-
-  task automatic test_inside_circle();
-    sid_q15_t with_back[2][INSIDE_JOBS];
-    sid_q15_t without_back[2][INSIDE_JOBS];
-    int difference;
-    int first;
-    int errors_before;
-    errors_before = errors;
-    inside_run(0.0, without_back);
-    inside_run(0.5, with_back);
-    difference = 0;
-    first = -1;
-    for (int k = 0; k < INSIDE_JOBS; k++) begin
-      for (int x = 0; x < 2; x++) begin
-        if (with_back[x][k] != without_back[x][k]) begin
-          if (first < 0) first = k;
-          if (int'(with_back[x][k]) - int'(without_back[x][k]) > difference)
-            difference = int'(with_back[x][k]) - int'(without_back[x][k]);
-          if (int'(without_back[x][k]) - int'(with_back[x][k]) > difference)
-            difference = int'(without_back[x][k]) - int'(with_back[x][k]);
-        end
-      end
-    end
-    $display(
-        "inside the circle, Kb = 0.5 against Kb = 0: outputs differ by up to %0d LSB, first at job %0d",
-        difference, first);
-    if (difference != 0) fail("back-calculation moves the integrators while the limit is inactive");
-    report_directed($sformatf("%0d jobs inside the circle, back-calculation idle", INSIDE_JOBS),
-                    errors_before);
-  endtask
-
-  // an issue while busy is high is ignored, done cycle included
-  task automatic stray_run(real rate, bit at_done, string name);
-    sid_ref_result_t result;
-    axis_setup_t s;
-    int errors_before;
-    errors_before = errors;
-    s = plain_setup();
-    stray_issues = 0;
-    stray_rate = rate;
-    stray_at_done = at_done;
-    for (int k = 0; k < 12; k++) begin
-      run_job(plain_job(
-              k % NUM_AXES,
-              s,
-              uniform(
-                  -0.5, 0.5
-              ),
-              uniform(
-                  -0.5, 0.5
-              ),
-              uniform(
-                  -0.5, 0.5
-              ),
-              uniform(
-                  -0.5, 0.5
-              ),
-              0.9
-              ), s.prm, 0, result);
-    end
-    stray_rate = 0.0;
-    stray_at_done = 1'b0;
-    report_directed($sformatf("%s (%0d stray issues)", name, stray_issues), errors_before);
-    apply_reset(2);
-  endtask
-
-  task automatic test_stray_issue();
-    stray_run(0.1, 1'b0, "issue while busy ignored, cycles before done");
-    stray_run(0.0, 1'b1, "issue while busy ignored, done cycle");
-  endtask
-
-  task automatic test_guard();
-    sid_ref_result_t result;
-    axis_setup_t s;
-    int errors_before;
-    real values[5] = '{0.2, -0.3, 0.0, 0.399, 0.41};
-    errors_before = errors;
-    s = plain_setup();
-    foreach (values[k]) begin
-      run_job(plain_job(1, s, 0.2, 0.3, 0.1, 0.5, values[k]), s.prm, 0, result);
-      if (status_seen[1][6][1] !== (values[k] < 0.4)) fail("guard flag");
-    end
-    report_directed("dc-link guard", errors_before);
-  endtask
-
-  task automatic test_current_saturation();
-    sid_ref_result_t result;
-    axis_setup_t s;
-    int errors_before;
-    errors_before = errors;
-    s = plain_setup();
-    run_job(plain_job(0, s, 1.2, -1.2, 0.5, -0.5, 1.0), s.prm, 0, result);
-    if (status_seen[0][0][15:0] !== 16'sd32767 || status_seen[0][1][15:0] !== -16'sd32768)
-      fail("currents beyond one are not saturated in Q1.15");
-    report_directed("currents beyond one saturate", errors_before);
-  endtask
-
-  task automatic test_reset_in_job();
-    sid_ref_result_t result;
-    sid_ref_job_t job;
-    axis_setup_t s;
-    int errors_before;
-    int points[6] = '{1, 2, 40, PI_VREF - 1, PI_VREF, PI_LAST - 1};
-    errors_before = errors;
-    s = plain_setup();
-    foreach (points[k]) begin
-      for (int j = 0; j < 3; j++)
-      run_job(plain_job(j, s, 0.2, 0.1, 0.4, 0.6, 0.9), s.prm, 0, result);
-
-      // issue, then reset asserted in cycle points[k]
-      request = 1'b1;
-      job = plain_job(k % NUM_AXES, s, 0.1, 0.1, 0.5, 0.5, 0.9);
-      drive_job(job);
-      for (int r = 1; r < points[k]; r++) begin
-        tick();
-        scramble_job();
-        if (r == PRM_FIRST_READ) cfg_bus.prm[job.axis] = s.prm;
-        if (vref_bus.valid !== '0 && r != PI_VREF) fail("vref.valid before the reset");
-      end
-      tick();
-      scramble_job();
-      request = 1'b0;
-      apply_reset(1 + k % 3);
-
-      // state cleared: an init job starts from zero volts
-      job = plain_job(k % NUM_AXES, s, 0.4, -0.2, 0.1, 0.2, 0.9);
-      job.init = 1'b1;
-      run_job(job, s.prm, 0, result);
-      if (q15_error(
-              0.0, status_seen[k%NUM_AXES][2][15:0]
-          ) > TOLERANCE_LSB || q15_error(
-              0.0, status_seen[k%NUM_AXES][3][15:0]
-          ) > TOLERANCE_LSB)
-        fail("voltage state not cleared by reset");
-      if (status_seen[k%NUM_AXES][7] !== 32'd1) fail("job count not cleared by reset");
-    end
-    report_directed("core reset in mid-job", errors_before);
+    switch_bank(axis);
   endtask
 
   // errors of a test by kind
@@ -1044,29 +859,36 @@ module tb_dp;
 
   // figures of the run so far
   task automatic report_summary();
-    foreach (vref_cycles[k])
-      if (vref_cycles[k] != 0)
-        $display("cycles from issue to vref.valid: %0d in %0d PI jobs", k, vref_cycles[k]);
-    foreach (done_cycles[k])
-      if (done_cycles[k] != 0)
-        $display("cycles from issue to done: %0d in %0d PI jobs", k, done_cycles[k]);
+    for (int law = 0; law < 4; law++) begin
+      if (law_jobs[law] != 0) begin
+        $display(
+            "%s jobs checked %0d: %0d on the voltage circle, %0d inside it, %0d restart",
+            law_name(law), law_jobs[law], law_limited[law], law_unlimited[law], law_restart[law]);
+        $display(
+            "%s max error in LSB: id %.3f, iq %.3f, vd %.3f, vq %.3f, v_alpha %.3f, v_beta %.3f",
+            law_name(law), law_max_error[law][0], law_max_error[law][1], law_max_error[law][2],
+            law_max_error[law][3], law_max_error[law][4], law_max_error[law][5]);
+      end
+      for (int k = 0; k <= JOB_CYCLES_MAX + 1; k++)
+        if (vref_cycles[law][k] != 0)
+          $display("%s: cycles from issue to vref.valid: %0d in %0d jobs", law_name(law), k,
+                   vref_cycles[law][k]);
+      for (int k = 0; k <= JOB_CYCLES_MAX + 1; k++)
+        if (done_cycles[law][k] != 0)
+          $display("%s: busy cycles (issue to done): %0d in %0d jobs", law_name(law), k,
+                   done_cycles[law][k]);
+    end
+    foreach (prep_done_cycles[k])
+      if (prep_done_cycles[k] != 0)
+        $display("preparation: busy cycles per chunk: %0d in %0d chunks", k, prep_done_cycles[k]);
     $display("timing errors %0d, accuracy errors %0d, other errors %0d", timing_reports,
              accuracy_reports, reports);
-    $display(
-        "PI jobs checked %0d: %0d on the voltage circle, %0d inside it, %0d guarded, %0d init, %0d hold; %0d preparation or other-law jobs",
-        checked_jobs, limited_jobs, unlimited_jobs, guarded_jobs, init_jobs, hold_jobs,
-        prepare_jobs);
+    $display("%0d guarded, %0d init, %0d hold, %0d preparation chunks, %0d unmodelled jobs",
+             guarded_jobs, init_jobs, hold_jobs, prepare_jobs, unmodelled_jobs);
     $display("flag checks waived at a threshold: %0d", flag_skips);
-    $display("random PI jobs: %0d on the voltage circle, %0d inside it", random_limited,
-             random_unlimited);
-    foreach (random_max_error[k])
-      $display(
-          "random PI jobs: %s max error %.3f LSB, %0d over %.0f LSB",
-          field_name[k],
-          random_max_error[k],
-          random_over_count[k],
-          TOLERANCE_LSB
-      );
+    if (count_checks != 0)
+      $display("hysteresis references: %0d checked, max error %.3f counts", count_checks,
+               count_max_error);
     foreach (max_error[k])
       $display(
           "all tests: %s max error %.3f LSB, %0d over %.0f LSB",
@@ -1077,42 +899,17 @@ module tb_dp;
       );
   endtask
 
-  // random jobs
-
-  task automatic test_random();
-    sid_ref_result_t result;
-    sid_ref_job_t job;
-    int unsigned axis;
-    int errors_before;
-    int limited_before;
-    int unlimited_before;
-    errors_before = errors;
-    limited_before = limited_jobs;
-    unlimited_before = unlimited_jobs;
-    apply_reset(3);
-    foreach (setup[a]) setup[a] = draw_setup();
-    for (int n = 0; n < RANDOM_JOBS; n++) begin
-      axis = $urandom_range(NUM_AXES - 1);
-      if (chance(0.02)) setup[axis] = draw_setup();
-      if (chance(0.05)) begin
-        job = empty_job($urandom_range(NUM_AXES - 1));
-        job.kind = JOB_PREPARE;
-        run_job(job, setup[job.axis].prm, $urandom_range(2), result);
-      end
-      job = draw_job(axis);
-      run_job(job, setup[axis].prm, chance(0.3) ? 0 : $urandom_range(1, 3), result);
-    end
-    random_max_error = test_max_error;
-    random_over_count = test_over_count;
-    random_limited = limited_jobs - limited_before;
-    random_unlimited = unlimited_jobs - unlimited_before;
-    report_directed($sformatf("%0d random PI jobs", RANDOM_JOBS), errors_before);
-  endtask
+  `include "tb_dp_pi_tests.svh"
+  `include "tb_dp_deadbeat_tests.svh"
+  `include "tb_dp_prepare_tests.svh"
+  `include "tb_dp_law_tests.svh"
+  `include "tb_dp_hyst_tests.svh"
 
   initial begin
     int seed;
     int unsigned discard;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "pi";
     discard = $urandom(seed);
     model = new();
     errors = 0;
@@ -1122,43 +919,72 @@ module tb_dp;
     timing_mark = 0;
     accuracy_mark = 0;
     other_mark = 0;
-    foreach (vref_cycles[k]) vref_cycles[k] = 0;
-    foreach (done_cycles[k]) done_cycles[k] = 0;
+    foreach (vref_cycles[l, k]) vref_cycles[l][k] = 0;
+    foreach (done_cycles[l, k]) done_cycles[l][k] = 0;
+    foreach (prep_done_cycles[k]) prep_done_cycles[k] = 0;
+    foreach (law_max_error[l, k]) law_max_error[l][k] = 0.0;
+    foreach (law_jobs[l]) begin
+      law_jobs[l] = 0;
+      law_limited[l] = 0;
+      law_unlimited[l] = 0;
+      law_restart[l] = 0;
+    end
     cycle = 0;
     request = 1'b0;
+    request_last = 1'b0;
+    reset_last = 1'b0;
+    monitor_on = 1'b1;
     busy_last = 1'b0;
     stray_issues = 0;
     stray_rate = 0.0;
+    stray_at_done = 1'b0;
     foreach (max_error[k]) max_error[k] = 0.0;
     foreach (test_max_error[k]) test_max_error[k] = 0.0;
     foreach (test_over_count[k]) test_over_count[k] = 0;
     foreach (over_count[k]) over_count[k] = 0;
+    foreach (random_max_error[k]) random_max_error[k] = 0.0;
+    foreach (random_over_count[k]) random_over_count[k] = 0;
     foreach (status_seen[a, w]) status_seen[a][w] = '0;
+    foreach (shadow_set[a]) shadow_set[a] = '0;
+    foreach (unlimited_run[a]) unlimited_run[a] = 0;
+    count_max_error = 0.0;
+    count_checks = 0;
+    foreach (coef_max_error[w]) begin
+      coef_max_error[w] = 0.0;
+      coef_max_ratio[w] = 0.0;
+    end
+    coef_checks = 0;
+    coef_out_of_range = 0;
+    foreach (coef_switch_age[a]) coef_switch_age[a] = 0;
+    coef_active = '0;
     pm_bus.isolate_dp = 1'b1;
     switch_bus.ontime_valid = '0;
+    switch_bus.valid = '0;
+    switch_bus.hyst_active = '0;
+    foreach (switch_bus.state[a]) switch_bus.state[a] = '0;
     foreach (cfg_bus.cfg[a]) cfg_bus.cfg[a] = '0;
     foreach (cfg_bus.prm[a]) cfg_bus.prm[a] = '0;
+    cfg_bus.prm_shadow = shadow_set;
+    cfg_bus.coef_active = coef_active;
     scramble_job();
+    scramble_ontime(NUM_AXES);
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
 
-    test_after_reset();
-    test_short_jobs();
-    test_init();
-    test_hold();
-    test_windup();
-    test_inside_circle();
-    test_guard();
-    test_current_saturation();
-    test_reset_in_job();
-    test_random();
+    case (test_name)
+      "pi": run_pi_tests();
+      "deadbeat": run_deadbeat_tests();
+      "prepare": run_prepare_tests();
+      "law": run_law_tests();
+      "hyst_ref": run_hyst_tests();
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
     report_summary();
-    test_stray_issue();
 
     if (errors == 0) begin
-      $display("TEST PASSED tb_dp");
+      $display("TEST PASSED tb_dp %s", test_name);
     end else begin
-      $display("TEST FAILED tb_dp");
+      $display("TEST FAILED tb_dp %s", test_name);
       $error("%0d errors", errors);
       $fatal(1, "tb_dp failed");
     end

@@ -5,4 +5,5 @@ rtl/dp/sid_dp_norm.sv
 rtl/dp/sid_dp_rom.sv
 rtl/dp/sid_dp_mul.sv
 rtl/dp/sid_dp_alu.sv
+rtl/dp/sid_dp_bank.sv
 rtl/dp/sid_dp.sv

@@ -22,6 +22,8 @@ module sid_dp
   localparam sid_wide_t SQ_MIN_VALUE = 1 << (FRAC_W - 24);
   localparam int TRIG_LOW_EXP = OPERAND_W - 1 - (TRIG_W - 2);
   localparam int TRIG_HIGH_EXP = TRIG_LOW_EXP + LOW_W;
+  // carrier period as P / 2048, on-times as integers
+  localparam int PERIOD_SHIFT = FRAC_W - 11;
 
   typedef enum logic [1:0] {
     SEQ_IDLE,
@@ -43,7 +45,12 @@ module sid_dp
   sid_law_e law_q;
   logic init_q;
   logic hold_q;
+  logic restart_q;
+  logic prepare_q;
+  logic prep_active_q;
+  logic coef_bank_q;
   logic preload;
+  logic restart_clear;
   sid_sample_t sample_q[CH_PER_AXIS];
   sid_trig_t sin_park_q;
   sid_trig_t cos_park_q;
@@ -52,6 +59,7 @@ module sid_dp
   sid_omega_t omega_q;
   sid_q15_t id_ref_q;
   sid_q15_t iq_ref_q;
+  sid_period_t ontime_q[NUM_LEGS];
   logic [FLAG_W-1:0] flags_q;
 
   // state file and scratch file
@@ -66,12 +74,18 @@ module sid_dp
   sid_wide_t vlast_d_next;
   sid_wide_t vlast_q_next;
 
+  // coefficient bank of the job
+  sid_word_t bank_next[COEF_WORDS];
+  sid_coef_words_t bank_active[NUM_AXES];
+  logic bank_write;
+
   // operand select stage
   sid_prm_words_t prm;
-  // only ff_enable of the mode word matters to the datapath
+  // ff_enable and the sample mode of the mode word matter to the datapath
   /* verilator lint_off UNUSEDSIGNAL */
   sid_prm_mode_t mode;
   /* verilator lint_on UNUSEDSIGNAL */
+  sid_wide_t mode_factor;
   sid_wide_t source_value[SOURCES];
   sid_wide_t sample_value[CH_PER_AXIS];
   logic kill_product;
@@ -96,6 +110,7 @@ module sid_dp
   sid_dp_limit_e sel_limit_q;
   sid_dp_src_t sel_dst_q;
   sid_dp_flag_e sel_flag_q;
+  logic sel_pack_q;
   logic sel_valid_q;
 
   // normaliser stage
@@ -106,6 +121,11 @@ module sid_dp
   sid_dp_operand_t b_operand;
   logic isolate;
   sid_dp_sum_t addend;
+  sid_dp_sum_t packed_addend;
+  logic signed [SHIFT_W:0] op_shift;
+  logic signed [SHIFT_W:0] pack_exp;
+  logic pack_zero;
+  sid_word_t packed_word;
 
   sid_dp_mant_t op_a_high_q;
   sid_dp_mant_t op_a_low_q;
@@ -143,6 +163,9 @@ module sid_dp
   sid_law_e vref_law_q[NUM_AXES];
   sid_q15_t v_alpha_q[NUM_AXES];
   sid_q15_t v_beta_q[NUM_AXES];
+  sid_hyst_ref_t i_alpha_ref_q[NUM_AXES];
+  sid_hyst_ref_t i_beta_ref_q[NUM_AXES];
+  logic hyst_law;
   sid_word_t status_q[NUM_AXES][ST_DP_WORDS];
   logic [COUNT_W-1:0] count_q[NUM_AXES];
   logic [COUNT_W-1:0] count_next;
@@ -159,7 +182,11 @@ module sid_dp
   // sequencer
   always_comb begin
     if (job.kind == JOB_PREPARE) begin
-      entry = PC_PREPARE;
+      if (job.chunk < PREP_CHUNK_W'(PREP_CHUNKS)) begin
+        entry = PC_PREPARE + sid_dp_pc_t'(job.chunk) * sid_dp_pc_t'(CHUNK_WORDS);
+      end else begin
+        entry = PC_PREPARE_SPARE;
+      end
     end else begin
       unique case (job.law)
         LAW_PI: entry = PC_PI;
@@ -229,6 +256,10 @@ module sid_dp
       law_q <= LAW_PI;
       init_q <= 1'b0;
       hold_q <= 1'b0;
+      restart_q <= 1'b0;
+      prepare_q <= 1'b0;
+      prep_active_q <= 1'b0;
+      coef_bank_q <= 1'b0;
       sin_park_q <= '0;
       cos_park_q <= '0;
       sin_out_q <= '0;
@@ -239,11 +270,18 @@ module sid_dp
       for (int c = 0; c < CH_PER_AXIS; c++) begin
         sample_q[c] <= '0;
       end
+      for (int k = 0; k < NUM_LEGS; k++) begin
+        ontime_q[k] <= '0;
+      end
     end else if (accept) begin
       axis_q <= job.axis;
       law_q <= job.law;
       init_q <= job.init;
       hold_q <= job.hold;
+      restart_q <= job.restart && job.kind == JOB_CONTROL;
+      prepare_q <= job.kind == JOB_PREPARE;
+      prep_active_q <= job.prep_active;
+      coef_bank_q <= job.coef_bank;
       sin_park_q <= job.sin_park;
       cos_park_q <= job.cos_park;
       sin_out_q <= job.sin_out;
@@ -254,14 +292,46 @@ module sid_dp
       for (int c = 0; c < CH_PER_AXIS; c++) begin
         sample_q[c] <= job.sample[c];
       end
+      for (int k = 0; k < NUM_LEGS; k++) begin
+        ontime_q[k] <= sw.ontime[job.axis][k];
+      end
     end
   end
 
-  assign preload = init_q || hold_q;
+  // a restart is a job from rest, never a preload
+  assign preload = (init_q && !restart_q) || hold_q;
+  assign restart_clear = seq_q == SEQ_LAUNCH && restart_q;
 
-  // operand sources
-  assign prm = cfg.prm[axis_q];
+  // operand sources, a preparation reads the committed shadow set unless told otherwise
+  assign prm = (prepare_q && !prep_active_q) ? cfg.prm_shadow[axis_q] : cfg.prm[axis_q];
   assign mode = sid_prm_mode_t'(prm[PRM_MODE]);
+
+  // sample events per carrier period as a factor of the once-per-period interval
+  always_comb begin
+    unique case (mode.sample_mode)
+      SMP_BOTH: mode_factor = 2 << FRAC_W;
+      SMP_QUAD: mode_factor = 4 << FRAC_W;
+      default: mode_factor = 1 << FRAC_W;
+    endcase
+  end
+
+  // coefficient banks, the job's bank read with the write of the cycle
+  assign bank_write = wb_valid_q && prepare_q && wb_dst_q < SRC_W'(COEF_WORDS);
+
+  sid_dp_bank u_bank (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .axis_i(axis_q),
+      .bank_i(coef_bank_q),
+      .write_i(bank_write),
+      .word_i(wb_dst_q[BANK_INDEX_W-1:0]),
+      .data_i(wb_result),
+      .active_i(cfg.coef_active),
+      .next_o(bank_next),
+      .active_o(bank_active)
+  );
+
+  assign cfg.dp_coef = bank_active;
 
   always_comb begin
     for (int s = 0; s < SOURCES; s++) begin
@@ -269,6 +339,11 @@ module sid_dp
     end
     for (int r = 0; r < SCRATCH_REGS; r++) begin
       source_value[r] = scratch_next[r];
+    end
+    if (prepare_q) begin
+      for (int w = 0; w < COEF_WORDS; w++) begin
+        source_value[w] = bank_next[w];
+      end
     end
     source_value[SRC_INT_D] = int_d_next;
     source_value[SRC_INT_Q] = int_q_next;
@@ -287,6 +362,11 @@ module sid_dp
     source_value[SRC_THREE_HALVES] = THREE_HALVES_VALUE;
     source_value[SRC_TWO] = TWO_VALUE;
     source_value[SRC_SQ_MIN] = SQ_MIN_VALUE;
+    source_value[SRC_PERIOD] = WIDE_W'(prm[PRM_PERIOD][PERIOD_W-1:0]) << PERIOD_SHIFT;
+    source_value[SRC_MODE_FACTOR] = mode_factor;
+    source_value[SRC_ONTIME0] = WIDE_W'(ontime_q[0]);
+    source_value[SRC_ONTIME1] = WIDE_W'(ontime_q[1]);
+    source_value[SRC_ONTIME2] = WIDE_W'(ontime_q[2]);
   end
 
   // samples less their offsets, read as operand a only, so that the subtraction stays off the
@@ -360,6 +440,10 @@ module sid_dp
         b_direct.exp  = coef(prm[instr.b_index[4:0]]).exp;
       end
       B_CONST: b_direct = const_coef(instr.b_index);
+      B_COEF: begin
+        b_direct.mant = coef(bank_next[instr.b_index[BANK_INDEX_W-1:0]]).mant;
+        b_direct.exp  = coef(bank_next[instr.b_index[BANK_INDEX_W-1:0]]).exp;
+      end
       B_TRIG_HI: begin
         b_direct.mant = b_value[WIDE_W-1-:OPERAND_W];
         b_direct.exp  = EXP_W'(TRIG_HIGH_EXP);
@@ -390,6 +474,7 @@ module sid_dp
       sel_limit_q <= LIMIT_NONE;
       sel_dst_q <= SRC_ZERO;
       sel_flag_q <= FLAG_NONE;
+      sel_pack_q <= 1'b0;
       sel_valid_q <= 1'b0;
     end else begin
       sel_a_q <= issue_op ? a_value : '0;
@@ -407,6 +492,7 @@ module sid_dp
       sel_limit_q <= instr.limit;
       sel_dst_q <= instr.dst;
       sel_flag_q <= instr.flag;
+      sel_pack_q <= instr.pack;
       sel_valid_q <= issue_op;
     end
   end
@@ -435,6 +521,8 @@ module sid_dp
   assign isolate = pm.isolate_dp || !sel_valid_q;
 
   // addend in the adder window, a negated product owes the adder two ones
+  assign op_shift = (SHIFT_W + 1)'(b_operand.exp) + (SHIFT_W + 1)'(sel_shift_q);
+
   always_comb begin
     addend = SUM_W'(sel_c_q) <<< GUARD_W;
     if (sel_neg_c_q) begin
@@ -442,6 +530,14 @@ module sid_dp
     end
     addend = addend + SUM_W'(sel_neg_p_q ? 2 * ROUND_VALUE : ROUND_VALUE);
   end
+
+  // A packed coefficient word replaces the addend and passes the adder with no product. It is
+  // placed with the rounding constant already in its guard bits, so that no adder follows the
+  // normaliser on this path; zero is known from the registered sign count.
+  assign pack_exp = (SHIFT_W + 1)'(b_norm.exp) + (SHIFT_W + 1)'(sel_shift_q);
+  assign pack_zero = sel_lead_q == LEAD_W'(WIDE_W - 1) && !sel_b_q[WIDE_W-1];
+  assign packed_word = pack_zero ? '0 : pack_coef(b_norm.mant, pack_exp);
+  assign packed_addend = {{(SUM_W - WIDE_W - GUARD_W) {1'b0}}, packed_word, GUARD_W'(ROUND_VALUE)};
 
   // operand registers, multiplier inputs isolated
   always_ff @(posedge clk_i) begin
@@ -460,9 +556,9 @@ module sid_dp
     end else begin
       op_a_high_q <= isolate ? '0 : sel_a_q[WIDE_W-1:LOW_W];
       op_a_low_q <= isolate ? '0 : OPERAND_W'(sel_a_q[LOW_W-1:0]);
-      op_b_q <= (isolate || sel_kill_q) ? '0 : b_operand.mant;
-      op_shift_q <= (SHIFT_W + 1)'(b_operand.exp) + (SHIFT_W + 1)'(sel_shift_q);
-      op_addend_q <= addend;
+      op_b_q <= (isolate || sel_kill_q || sel_pack_q) ? '0 : b_operand.mant;
+      op_shift_q <= op_shift;
+      op_addend_q <= sel_pack_q ? packed_addend : addend;
       op_d_q <= sel_d_q;
       op_neg_p_q <= sel_neg_p_q;
       op_limit_q <= sel_limit_q;
@@ -532,7 +628,7 @@ module sid_dp
   always_comb begin
     for (int r = 0; r < SCRATCH_REGS; r++) begin
       scratch_next[r] = scratch_q[r];
-      if (wb_valid_q && wb_dst_q == SRC_W'(r)) begin
+      if (wb_valid_q && wb_dst_q == SRC_W'(r) && !(bank_write && r < COEF_WORDS)) begin
         scratch_next[r] = wb_result;
       end
     end
@@ -557,10 +653,17 @@ module sid_dp
       for (int r = 0; r < SCRATCH_REGS; r++) begin
         scratch_q[r] <= scratch_next[r];
       end
-      int_d_q[axis_q]   <= int_d_next;
-      int_q_q[axis_q]   <= int_q_next;
-      vlast_d_q[axis_q] <= vlast_d_next;
-      vlast_q_q[axis_q] <= vlast_q_next;
+      if (restart_clear) begin
+        int_d_q[axis_q]   <= '0;
+        int_q_q[axis_q]   <= '0;
+        vlast_d_q[axis_q] <= '0;
+        vlast_q_q[axis_q] <= '0;
+      end else begin
+        int_d_q[axis_q]   <= int_d_next;
+        int_q_q[axis_q]   <= int_q_next;
+        vlast_d_q[axis_q] <= vlast_d_next;
+        vlast_q_q[axis_q] <= vlast_q_next;
+      end
     end
   end
 
@@ -572,10 +675,14 @@ module sid_dp
       flags_q <= '0;
       flags_q[FLAG_BIT_INIT] <= job.init;
       flags_q[FLAG_BIT_HOLD] <= job.hold;
+      flags_q[FLAG_BIT_RESTART] <= job.restart;
     end else if (wb_valid_q) begin
       // the circle limits when the minimum keeps the product, below one
       if (wb_flag_q == FLAG_LIMIT) begin
         flags_q[FLAG_BIT_LIMIT] <= !wb_limited_q;
+      end
+      if (wb_flag_q == FLAG_LIMIT_MORE && !wb_limited_q) begin
+        flags_q[FLAG_BIT_LIMIT] <= 1'b1;
       end
       if (wb_flag_q == FLAG_VDC) begin
         flags_q[FLAG_BIT_VDC] <= wb_limited_q;
@@ -583,14 +690,18 @@ module sid_dp
     end
   end
 
-  // voltage reference
+  // voltage and current references
+  assign hyst_law = law_q inside {LAW_HYST_VAR, LAW_HYST_LIM};
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       vref_valid_q <= '0;
       for (int n = 0; n < NUM_AXES; n++) begin
         vref_law_q[n] <= LAW_PI;
-        v_alpha_q[n]  <= '0;
-        v_beta_q[n]   <= '0;
+        v_alpha_q[n] <= '0;
+        v_beta_q[n] <= '0;
+        i_alpha_ref_q[n] <= '0;
+        i_beta_ref_q[n] <= '0;
       end
     end else begin
       vref_valid_q <= '0;
@@ -599,6 +710,10 @@ module sid_dp
         vref_law_q[axis_q] <= law_q;
         v_alpha_q[axis_q] <= round_q15(scratch_next[R_VA[REG_W-1:0]]);
         v_beta_q[axis_q] <= round_q15(scratch_next[R_VB[REG_W-1:0]]);
+        if (hyst_law) begin
+          i_alpha_ref_q[axis_q] <= round_counts(scratch_next[R_KA[REG_W-1:0]]);
+          i_beta_ref_q[axis_q]  <= round_counts(scratch_next[R_KB[REG_W-1:0]]);
+        end
       end
     end
   end
@@ -610,8 +725,8 @@ module sid_dp
       vref.law[n] = vref_law_q[n];
       vref.v_alpha[n] = v_alpha_q[n];
       vref.v_beta[n] = v_beta_q[n];
-      vref.i_alpha_ref[n] = '0;
-      vref.i_beta_ref[n] = '0;
+      vref.i_alpha_ref[n] = i_alpha_ref_q[n];
+      vref.i_beta_ref[n] = i_beta_ref_q[n];
     end
   end
 
@@ -641,7 +756,7 @@ module sid_dp
         rec_valid_q <= 1'b1;
         rec_data_q <= {
           count_next[Q15_W-1:0],
-          8'd0,
+          7'd0,
           report_flags,
           law_q,
           axis_q,
@@ -659,7 +774,9 @@ module sid_dp
         status_q[axis_q][DP_ST_VQ] <= WIDE_W'(report_vq);
         status_q[axis_q][DP_ST_VALPHA_BETA] <= {report_beta, report_alpha};
         status_q[axis_q][DP_ST_VDC] <= scratch_next[R_V[REG_W-1:0]];
-        status_q[axis_q][DP_ST_FLAGS] <= WIDE_W'({law_q, report_flags});
+        status_q[axis_q][DP_ST_FLAGS] <= WIDE_W'({
+          report_flags[FLAG_BIT_RESTART], law_q, report_flags[FLAG_BIT_RESTART-1:0]
+        });
         status_q[axis_q][DP_ST_COUNT] <= count_next;
       end
     end

@@ -8,6 +8,8 @@ bind sid_dp sid_dp_checker u_sid_dp_checker (
     .vref_valid(vref_valid_q),
     .rec_valid(rec_valid_q),
     .hold(hold_q),
+    .prepare(prepare_q),
+    .bank_write(bank_write),
     .running(running),
     .issue_op(issue_op),
     .select_valid(sel_valid_q),

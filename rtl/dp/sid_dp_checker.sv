@@ -2,7 +2,8 @@ module sid_dp_checker
   import sid_pkg::*;
   import sid_dp_pkg::*;
 #(
-    parameter int MAX_JOB_CYCLES = 100
+    parameter int MAX_JOB_CYCLES = 110,
+    parameter int MAX_CHUNK_CYCLES = 16
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -13,6 +14,8 @@ module sid_dp_checker
     input logic [NUM_AXES-1:0] vref_valid,
     input logic rec_valid,
     input logic hold,
+    input logic prepare,
+    input logic bank_write,
     input logic running,
     input logic issue_op,
     input logic select_valid,
@@ -83,7 +86,8 @@ module sid_dp_checker
           (reads_source(instr.b_sel) && early(instr.b_index, now_q, ready_q[instr.b_index]));
     end
     if (running && instr.ctl == CTL_EMIT) begin
-      read_early = read_early || now_q < ready_q[R_VA] || now_q < ready_q[R_VB];
+      read_early = read_early || now_q < ready_q[R_VA] || now_q < ready_q[R_VB] ||
+          now_q < ready_q[R_KA] || now_q < ready_q[R_KB];
     end
     if (running && (instr.ctl == CTL_FINISH || instr.ctl == CTL_REPORT)) begin
       for (int s = 0; s < TRACKED; s++) begin
@@ -132,14 +136,32 @@ module sid_dp_checker
                    vref_valid != '0 |-> pending_q && !vref_seen_q && !hold)
   else $error("vref valid outside a job, twice, or in a hold job");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_valid |-> done)
-  else $error("record outside done");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_valid |-> done && !prepare)
+  else $error("record outside done of a control job");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done && !prepare |-> rec_valid)
+  else $error("control job without a record");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pending_q && prepare |-> age_q < MAX_CHUNK_CYCLES && vref_valid == '0)
+  else $error("preparation chunk too long or with a voltage reference");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bank_write |-> prepare && busy)
+  else $error("coefficient bank written outside a preparation chunk");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_valid |-> busy)
   else $error("write back while idle");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !read_early)
-  else $error("program reads a register before its write");
+  else
+    $error(
+        "program reads a register before its write: a %0d, b %0d, c %0d, d %0d, dst %0d",
+        $sampled(instr.a),
+        $sampled(instr.b_index),
+        $sampled(instr.c),
+        $sampled(instr.d),
+        $sampled(instr.dst)
+    );
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !write_open)
   else $error("program finishes with a write outstanding");

@@ -3,7 +3,7 @@ package sid_dp_pkg;
   import sid_pkg::*;
 
   // pipeline widths
-  localparam int PC_W = 8;
+  localparam int PC_W = 9;
   localparam int SRC_W = 6;
   localparam int EXP_W = 6;
   localparam int SHIFT_W = 8;
@@ -21,7 +21,7 @@ package sid_dp_pkg;
   localparam int RSQRT_INDEX_W = 9;
   localparam int SCRATCH_REGS = 27;
   localparam int REG_W = 5;
-  localparam int FLAG_W = 4;
+  localparam int FLAG_W = 5;
   localparam int COUNT_W = 32;
 
   typedef logic [SRC_W-1:0] sid_dp_src_t;
@@ -40,11 +40,13 @@ package sid_dp_pkg;
     sid_dp_exp_t  exp;
   } sid_dp_operand_t;
 
-  // program entry points
-  localparam sid_dp_pc_t PC_PI = 8'd0;
-  localparam sid_dp_pc_t PC_DEADBEAT = 8'd96;
-  localparam sid_dp_pc_t PC_HYST = 8'd192;
-  localparam sid_dp_pc_t PC_PREPARE = 8'd224;
+  // program entry points, one slot of CHUNK_WORDS per preparation chunk
+  localparam int CHUNK_WORDS = 16;
+  localparam sid_dp_pc_t PC_PI = 9'd0;
+  localparam sid_dp_pc_t PC_DEADBEAT = 9'd92;
+  localparam sid_dp_pc_t PC_HYST = 9'd200;
+  localparam sid_dp_pc_t PC_PREPARE = 9'd256;
+  localparam sid_dp_pc_t PC_PREPARE_SPARE = PC_PREPARE + PC_W'(PREP_CHUNKS * CHUNK_WORDS);
 
   // sources, codes below SCRATCH_REGS are scratch registers
   localparam sid_dp_src_t SRC_ZERO = 6'd32;
@@ -69,6 +71,14 @@ package sid_dp_pkg;
   localparam sid_dp_src_t SRC_THREE_HALVES = 6'd51;
   localparam sid_dp_src_t SRC_TWO = 6'd52;
   localparam sid_dp_src_t SRC_SQ_MIN = 6'd53;
+  localparam sid_dp_src_t SRC_PERIOD = 6'd54;
+  localparam sid_dp_src_t SRC_MODE_FACTOR = 6'd55;
+  localparam sid_dp_src_t SRC_ONTIME0 = 6'd56;
+  localparam sid_dp_src_t SRC_ONTIME1 = 6'd57;
+  localparam sid_dp_src_t SRC_ONTIME2 = 6'd58;
+
+  // codes below COEF_WORDS name the words of the bank being prepared in a preparation job
+  localparam int BANK_INDEX_W = $clog2(COEF_WORDS);
 
   // scratch registers, names on one line share a register
   localparam sid_dp_src_t R_IA = 6'd0, R_AD = 6'd0, R_DD = 6'd0;
@@ -98,6 +108,9 @@ package sid_dp_pkg;
   localparam sid_dp_src_t R_VQ = 6'd24;
   localparam sid_dp_src_t R_ITD = 6'd25;
   localparam sid_dp_src_t R_ITQ = 6'd26;
+  // comparator-count references of the hysteresis-reference program, read at its emit
+  localparam sid_dp_src_t R_KA = 6'd23;
+  localparam sid_dp_src_t R_KB = 6'd24;
 
   // constant table, B operands
   localparam logic [5:0] K_ONE = 6'd0;
@@ -115,6 +128,23 @@ package sid_dp_pkg;
   // squared magnitude kept as |v|^2 / 16, its inverse root quartered to match
   localparam sid_dp_shift_t SH_SQUARE = -8'sd21;
   localparam sid_dp_shift_t SH_ROOT = -8'sd19;
+  // deadbeat voltage kept at 1/8 of its value, so that a voltage far outside the circle keeps its
+  // direction; its squared magnitude is formed twice, for a small and for a large voltage
+  localparam int DB_SCALE_W = 3;
+  localparam sid_dp_shift_t SH_DB = SH_WIDE - 8'(DB_SCALE_W);
+  localparam sid_dp_shift_t SH_DB_UP = SH_WIDE + 8'(DB_SCALE_W);
+  localparam sid_dp_shift_t SH_DB_SQUARE = SH_SQUARE + 8'(2 * DB_SCALE_W);
+  localparam sid_dp_shift_t SH_DB_SQUARE_LARGE = SH_WIDE - 8'(2 * DB_SCALE_W);
+  localparam sid_dp_shift_t SH_DB_ROOT_LARGE = SH_ROOT - 8'(DB_SCALE_W + 1);
+  // a 32-bit internal value split into upper and lower parts like a sine, with the sine's exponents
+  localparam sid_dp_shift_t SH_SPLIT_UP = SH_DB_UP + 8'(TRIG_W - 2 - FRAC_W);
+
+  // products of the parameters held at 1/8 before they become coefficient words
+  localparam sid_dp_shift_t SH_WORD = 8'sd3;
+
+  // per-unit current against counts per unit, counts kept with 13 fraction bits
+  localparam int COUNT_FRAC_W = 13;
+  localparam sid_dp_shift_t SH_COUNTS = SH_WIDE - 8'(FRAC_W - COUNT_FRAC_W);
 
   typedef enum logic [3:0] {
     B_ZERO,
@@ -125,7 +155,8 @@ package sid_dp_pkg;
     B_NORM,
     B_RECIP,
     B_RSQRT,
-    B_RSQRT_SQ
+    B_RSQRT_SQ,
+    B_COEF
   } sid_dp_bsel_e;
 
   typedef enum logic [1:0] {
@@ -148,7 +179,8 @@ package sid_dp_pkg;
   typedef enum logic [1:0] {
     FLAG_NONE,
     FLAG_VDC,
-    FLAG_LIMIT
+    FLAG_LIMIT,
+    FLAG_LIMIT_MORE
   } sid_dp_flag_e;
 
   typedef enum logic [1:0] {
@@ -173,6 +205,7 @@ package sid_dp_pkg;
     sid_dp_src_t alt;
     sid_dp_src_t dst;
     sid_dp_flag_e flag;
+    logic pack;
     sid_dp_ctl_e ctl;
   } sid_dp_instr_t;
 
@@ -181,6 +214,25 @@ package sid_dp_pkg;
   localparam int FLAG_BIT_VDC = 1;
   localparam int FLAG_BIT_INIT = 2;
   localparam int FLAG_BIT_HOLD = 3;
+  localparam int FLAG_BIT_RESTART = 4;
+
+  // derived coefficient words of a bank
+  localparam int COEF_TS_LD = 0;
+  localparam int COEF_TS_LQ = 1;
+  localparam int COEF_GD_HI = 2;
+  localparam int COEF_GQ_HI = 3;
+  localparam int COEF_GD_LO = 4;
+  localparam int COEF_GQ_LO = 5;
+  localparam int COEF_RTS_LD = 6;
+  localparam int COEF_RTS_LQ = 7;
+  localparam int COEF_KA_D = 8;
+  localparam int COEF_KA_Q = 9;
+  localparam int COEF_KB_D = 10;
+  localparam int COEF_KB_Q = 11;
+  localparam int COEF_KPSI = 12;
+  localparam int COEF_INV_INTERVAL = 13;
+  localparam int COEF_INV_TS = 14;
+  localparam int COEF_SPARE = 15;
 
   // status words, offset from ST_DP_FIRST
   localparam int DP_ST_ID = 0;
@@ -207,6 +259,7 @@ package sid_dp_pkg;
       alt: SRC_ZERO,
       dst: SRC_ZERO,
       flag: FLAG_NONE,
+      pack: 1'b0,
       ctl: CTL_NONE
   };
 
@@ -236,6 +289,15 @@ package sid_dp_pkg;
     return instr;
   endfunction
 
+  // dst = b as a coefficient word, b normalised and scaled by 2^shift
+  function automatic sid_dp_instr_t make_coef(input sid_dp_src_t dst, input sid_dp_src_t b_source,
+                                              input sid_dp_shift_t shift);
+    sid_dp_instr_t instr;
+    instr = mac(dst, SRC_ZERO, B_NORM, b_source, SRC_ZERO, shift);
+    instr.pack = 1'b1;
+    return instr;
+  endfunction
+
   function automatic sid_dp_instr_t control(input sid_dp_ctl_e ctl);
     sid_dp_instr_t instr;
     instr = NOP;
@@ -255,6 +317,24 @@ package sid_dp_pkg;
     return operand;
   endfunction
 
+  // coefficient word of a normalised operand, the exponent clamped to its field
+  function automatic sid_word_t pack_coef(input sid_dp_mant_t mant,
+                                          input logic signed [SHIFT_W:0] exp);
+    sid_coef_t word;
+    word = '0;
+    if (exp < -(SHIFT_W + 1)'(1 << (EXP_W - 1))) begin
+      return '0;
+    end
+    if (exp >= (SHIFT_W + 1)'(1 << (EXP_W - 1))) begin
+      word.mant = mant[OPERAND_W-1] ? {1'b1, {(OPERAND_W - 1) {1'b0}}} : {1'b0, {(OPERAND_W - 1) {1'b1}}};
+      word.exp  = {1'b0, {(EXP_W - 1) {1'b1}}};
+    end else begin
+      word.mant = mant;
+      word.exp  = exp[EXP_W-1:0];
+    end
+    return sid_word_t'(word);
+  endfunction
+
   // round an internal value to Q1.15, saturating
   function automatic sid_q15_t round_q15(input sid_wide_t value);
     logic signed [WIDE_W:0] rounded;
@@ -266,6 +346,19 @@ package sid_dp_pkg;
       return -16'sh8000;
     end
     return rounded[Q15_W-1:0];
+  endfunction
+
+  // round counts held with COUNT_FRAC_W fraction bits to a signed reference, saturating
+  function automatic sid_hyst_ref_t round_counts(input sid_wide_t value);
+    logic signed [WIDE_W:0] rounded;
+    rounded = ($signed({value[WIDE_W-1], value}) + (WIDE_W + 1)'(1 << (COUNT_FRAC_W - 1))) >>>
+        COUNT_FRAC_W;
+    if (rounded > (WIDE_W + 1)'((1 << (HYST_REF_W - 1)) - 1)) begin
+      return {1'b0, {(HYST_REF_W - 1) {1'b1}}};
+    end else if (rounded < -(WIDE_W + 1)'(1 << (HYST_REF_W - 1))) begin
+      return {1'b1, {(HYST_REF_W - 1) {1'b0}}};
+    end
+    return rounded[HYST_REF_W-1:0];
   endfunction
 
   // round Q2.30 to Q1.15, saturating
