@@ -47,7 +47,7 @@ mutants:
 	python3 dv/mutants/run.py --jobs $(JOBS) $(if $(UNITS),--units $(UNITS))
 
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_RUNS := sched-safety sched-pick sched-progress cordic-queue prot-gates pm-enables
+FORMAL_RUNS := sched-safety sched-pick sched-progress cordic-queue prot-gates pm-enables cap-safety hyst-limits
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_RUNS))
 
 .PHONY: formal $(FORMAL_TARGETS)
@@ -69,3 +69,8 @@ mutants-equiv:
 .PHONY: coverage
 coverage:
 	python3 dv/coverage.py --seed $(SEED) --jobs $(JOBS) --build $(BUILD)/coverage
+
+# the same report from the data of a `COVERAGE=1 make test` run
+.PHONY: coverage-report
+coverage-report:
+	python3 dv/coverage.py --no-run --build $(BUILD)/test

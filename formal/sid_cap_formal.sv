@@ -127,7 +127,7 @@ module sid_cap_formal
       model_event_q <= 1'b0;
     end else begin
       model_tripped_q <= tripped;
-      model_event_q <= 1'b0;
+      model_event_q   <= 1'b0;
       if (arm) begin
         model_state_q <= CAP_RUN;
         model_wptr_q <= '0;
@@ -207,9 +207,9 @@ module sid_cap_formal
   logic [CAP_WORD_W-1:0] answer_word_q;
   logic [31:0] answer_data;
 
-  assign memory_read = read_wait_q && !model_write_q;
+  assign memory_read  = read_wait_q && !model_write_q;
   assign read_allowed = !parked_q && written_q[read_slot_q];
-  assign answer_data = answer_record_q[32*answer_word_q+:32];
+  assign answer_data  = answer_record_q[32*answer_word_q+:32];
 
   always_ff @(posedge clk_i) begin
     parked_q <= parked;
@@ -223,7 +223,7 @@ module sid_cap_formal
         read_wait_q <= 1'b1;
         read_slot_q <= SLOT_W'(bus_slot);
         read_word_q <= bus_word;
-        read_age_q <= AGE_W'(1);
+        read_age_q  <= AGE_W'(1);
       end else if (memory_read) begin
         read_wait_q <= 1'b0;
       end else if (read_wait_q && read_age_q != '1) begin
@@ -241,7 +241,7 @@ module sid_cap_formal
   logic ram_read;
 
   assign ram_write = u_cap.u_ram.ce_i && u_cap.u_ram.we_i;
-  assign ram_read = u_cap.u_ram.ce_i && !u_cap.u_ram.we_i;
+  assign ram_read  = u_cap.u_ram.ce_i && !u_cap.u_ram.we_i;
 
   // every kept record is written once, in the next cycle, into the next slot, and nothing else
   assert property (@(posedge clk_i) !checking || (ram_write == model_write_q));

@@ -145,12 +145,12 @@ module sid_cap
       error_q <= 1'b0;
     end else begin
       read_q <= read_next;
-      ok_q <= ok_next;
+      ok_q   <= ok_next;
       if (take) begin
         read_slot_q <= bus.slot;
         read_word_q <= bus.word;
       end
-      done_q <= read_q && !write_q;
+      done_q  <= read_q && !write_q;
       error_q <= read_q && !write_q && !ok_q;
     end
   end
@@ -160,7 +160,7 @@ module sid_cap
   logic [SLOT_W-1:0] ram_addr;
   logic [CAP_RECORD_W-1:0] ram_rdata;
 
-  assign ram_ce = write_q || ram_read;
+  assign ram_ce   = write_q || ram_read;
   assign ram_addr = write_q ? write_slot_q : read_slot_q;
 
   sid_ram_sp #(

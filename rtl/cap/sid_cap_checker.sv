@@ -69,8 +69,11 @@ module sid_cap_checker
   else $error("window read delayed by more than one record write");
 
   // ring pointer
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      accept |=> write && write_slot == $past(wptr) && wptr == $past(wptr) + 1'b1)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |=> write && write_slot == $past(
+      wptr
+  ) && wptr == $past(
+      wptr
+  ) + 1'b1)
   else $error("ring pointer does not follow the record");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !accept && !arm |=> wptr == $past(wptr))

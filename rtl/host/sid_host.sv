@@ -53,9 +53,10 @@ module sid_host
   logic coef_word;
   logic access;
   logic error;
+  logic read_error;
   logic unmapped_q;
   logic refused_q;
-  logic shadow_q;
+  logic [NUM_AXES-1:0] shadow_q;
   logic core_q;
   logic window_q;
   logic write_en;
@@ -189,20 +190,23 @@ module sid_host
   always_ff @(posedge clk_i) begin
     if (psel_i && (!penable_i || !presetn_i)) begin
       unmapped_q <= !mapped;
-      refused_q <= pwrite_i && read_only;
-      shadow_q <= pwrite_i && is_shadow;
-      core_q <= needs_core;
+      refused_q  <= pwrite_i && read_only;
+      for (int axis_index = 0; axis_index < NUM_AXES; axis_index++) begin
+        shadow_q[axis_index] <= pwrite_i && is_shadow && axis == AXIS_W'(axis_index);
+      end
+      core_q   <= needs_core;
       window_q <= !pwrite_i && is_window && mapped;
     end
   end
 
   // transfer outcome in the access phase
   assign access = psel_i & penable_i & presetn_i;
-  assign error = unmapped_q
-               || refused_q
-               || (shadow_q && ax_pending[axis])
-               || (core_q && !rst_ni)
-               || (window_q && window_wait_q && cap_bus.done && cap_bus.error);
+
+  // every term is registered in the setup cycle, so no address path reaches PRDATA or PSLVERR
+  assign read_error = unmapped_q
+                    || (core_q && !rst_ni)
+                    || (window_q && window_wait_q && cap_bus.done && cap_bus.error);
+  assign error = read_error || refused_q || |(shadow_q & ax_pending);
   assign write_en = access & pwrite_i & !error;
 
   // a window read waits for the capture buffer, which drops a pending read in core reset, so the
@@ -215,7 +219,7 @@ module sid_host
 
   always_comb begin
     prdata_o = '0;
-    if (access && pready_o && !pwrite_i && !error) begin
+    if (access && pready_o && !pwrite_i && !read_error) begin
       prdata_o = window_q ? cap_bus.rdata : rdata_q;
     end
   end
@@ -413,11 +417,11 @@ module sid_host
         unique case (block)
           BLOCK_CONTROL: begin
             unique case (axis_offset[7:0])
-              8'h00: read_value = ax_ctrl[axis];
-              8'h04: read_value = ax_cmd[axis];
-              8'h08: read_value = ax_ref[axis];
-              8'h0C: read_value = ax_irq_status[axis];
-              8'h10: read_value = ax_irq_enable[axis];
+              8'h00:   read_value = ax_ctrl[axis];
+              8'h04:   read_value = ax_cmd[axis];
+              8'h08:   read_value = ax_ref[axis];
+              8'h0C:   read_value = ax_irq_status[axis];
+              8'h10:   read_value = ax_irq_enable[axis];
               default: read_value = coef_word ? cfg.dp_coef[axis][axis_offset[5:2]] : '0;
             endcase
           end

@@ -129,7 +129,7 @@ module tb_host;
       cap_bus.rdata <= '0;
       cap_bus.busy <= 1'b0;
     end else begin
-      cap_bus.done <= 1'b0;
+      cap_bus.done  <= 1'b0;
       cap_bus.error <= 1'b0;
       cap_bus.rdata <= '0;
       if (cap_bus.read) begin
@@ -165,11 +165,11 @@ module tb_host;
     logic slverr;
     u_apb.read_raw(addr, data, slverr);
     check(slverr == error, $sformatf("%s: PSLVERR %0b, expected %0b", text, slverr, error));
-    check(data == (error ? 32'h0 : expected),
-          $sformatf("%s: read %08h, expected %08h", text, data, error ? 32'h0 : expected));
+    check(data == (error ? 32'h0 : expected), $sformatf(
+          "%s: read %08h, expected %08h", text, data, error ? 32'h0 : expected));
     if (waits >= 0) begin
-      check(u_apb.last_wait == waits,
-            $sformatf("%s: %0d wait cycles, expected %0d", text, u_apb.last_wait, waits));
+      check(u_apb.last_wait == waits, $sformatf(
+            "%s: %0d wait cycles, expected %0d", text, u_apb.last_wait, waits));
     end
   endtask
 
@@ -188,8 +188,8 @@ module tb_host;
   task automatic test_axis_map();
     for (int axis = 0; axis < NUM_AXES; axis++) begin
       for (int word = 0; word < COEF_WORDS; word++) begin
-        read_expect(axis_addr(axis, 'h080 + 4 * word), coef_value(axis, word), 1'b0, 0,
-                    $sformatf("axis %0d COEF%0d", axis, word));
+        read_expect(axis_addr(axis, 'h080 + 4 * word), coef_value(axis, word), 1'b0, 0, $sformatf(
+                    "axis %0d COEF%0d", axis, word));
         write_expect(axis_addr(axis, 'h080 + 4 * word), 32'h1, 1'b1, "COEF write");
       end
       for (int offset = 'h014; offset < 'h100; offset += 4) begin
@@ -308,7 +308,8 @@ module tb_host;
       rst_n = 1'b1;
       wait_cycles(4);
     end
-    read_expect(CAP_WINDOW_BASE + 14'h40, window_value(4, 0), 1'b0, 2, "window read after core reset");
+    read_expect(CAP_WINDOW_BASE + 14'h40, window_value(4, 0), 1'b0, 2,
+                "window read after core reset");
   endtask
 
   // a host reset while a window read waits: the transfer is served again after the reset
@@ -341,10 +342,10 @@ module tb_host;
     responder_error = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    rst_n = 1'b0;
+    rst_n   = 1'b0;
     presetn = 1'b0;
     wait_cycles(4);
-    rst_n = 1'b1;
+    rst_n   = 1'b1;
     presetn = 1'b1;
     wait_cycles(2);
 
