@@ -1891,7 +1891,7 @@ The datapath latches every job field in the issue cycle. Counting the issue cycl
      - preparation chunk
    * - ``job.busy`` high
      - cycles 1 to 92
-     - cycles 1 to 105
+     - cycles 1 to 107
      - cycles 1 to 56
      - cycles 1 to 16
    * - first read of the parameter set
@@ -1906,7 +1906,7 @@ The datapath latches every job field in the issue cycle. Counting the issue cycl
      - \-
    * - ``job.done``, ``rec.valid`` and STATUS update
      - cycle 92
-     - cycle 105
+     - cycle 107
      - cycle 56
      - cycle 16 (no record, no STATUS update)
 
@@ -2107,16 +2107,17 @@ x_d = Ld / (16 Ts), x_q = Lq / (16 Ts) and x_P = P / 2048, and forms 1/x_T, 1/x_
      - ``COEF_INV_TS``
      - 1 / Ts
    * - 15
-     - \-
-     - zero
+     - ``COEF_PSI_RTS_LQ``
+     - psi R Ts / Lq
 
 The values are those of the parameter words (R, Ld, Lq, psi, Ts as coefficients, P and the sample mode
 of ``PRM_MODE``) in exact arithmetic. Words 2 and 3 are the gains rounded to 18-bit mantissas, and
 words 4 and 5 carry the remainder, so that G_d + word 4 equals Ld / Ts, and G_q + word 5 equals
-Lq / Ts, within 2^-20 relative. Words 2 and 3 are within 2^-16 of their values, relative. Word 8 is
-within 2^-16 of its value, relative, plus 2^-20 Ld / Ts, the error that it shares with word 4, and word
-9 likewise with Lq / Ts. Every other word is within 2^-16 relative or 2^-24 absolute, whichever is
-larger. Words 2 to 5, 8 and 9 are checked with the G_d and G_q read from words 2 and 3. A word of value
+Lq / Ts, within 2^-20 relative. Words 2 and 3 are within 2^-16 of their values, relative. Words 8 to
+12 are within 2^-16 relative or 2^-20 absolute, whichever is larger, and words 8 and 9 carry in addition
+the error of words 4 and 5, up to 2^-20 Ld / Ts and 2^-20 Lq / Ts. Every other word is within 2^-16
+relative or 2^-24 absolute, whichever is larger, except word 15, which is formed as 2 psi less the
+unrounded word 12 and is within 2^-16 relative or 2^-22 absolute. Words 2 to 5, 8 and 9 are checked with the G_d and G_q read from words 2 and 3. A word of value
 zero reads 0x00000000, and the reserved bits of every word are zero.
 
 These bounds hold inside these ranges: 2^-9 <= Ts < 2, 1/2 <= Ld / Ts < 512, 1/2 <= Lq / Ts < 512,
@@ -2211,18 +2212,21 @@ when the circle limits. A model follows the steps in double precision with the p
 values. The program evaluates the same law in an equal form that uses the derived coefficients of the
 job's bank: the gains Ld / Ts and Lq / Ts multiply only id_ref - i_d and iq_ref - i_q, formed at 32 bits,
 and each gain is applied as the rounded word plus its remainder (words 2 to 5), so the prediction's
-rounding is not amplified by the gains. The voltage is summed at 1/8 of its value, so that a large
+rounding is not amplified by the gains. The back-EMF term w psi (2 - R Ts / Lq) is applied as 2 w psi,
+with psi the parameter word, less w times word 15, so that it is not rounded to a mantissa. Word 12
+holds the same factor rounded, for the host. The voltage is summed at 1/8 of its value, so that a large
 step, whose voltage lies far outside the circle, is limited in its own direction. The normalization,
-limit and inverse Park are those of the PI program, with the same seeds and iterations, applied to two
-forms of the squared magnitude, one for a small voltage and one for a voltage above about 5 per unit,
-and the limit flag is set when k < 1. The last voltage U is formed from v and k without rounding k,
-because every error in U returns in the next job's voltage with a gain close to one.
+limit and inverse Park are those of the PI program, with the same seeds, a second iteration for 1/V
+and the rotation by the full 32-bit sine and cosine, applied to two forms of the squared magnitude, one
+for a small voltage and one for a voltage above about 5 per unit. The limit flag is set when k < 1.
+The reported voltages and the last voltage U are formed from v with k / V and k unrounded, because
+every error in U returns in the next job's voltage with a gain close to one.
 
 i_d, i_q, vd and vq (m'_d and m'_q) and v_alpha and v_beta are within 2 LSB of Q1.15 of the model when
 the bank holds the prepared words of the active set, the parameters lie in the ranges of the
 preparation program, L V >= 1/8, the channel values, U, w and the products of step 3 stay inside
 (-32, 32) per unit, v_d, v_q and every partial sum of step 4 stay inside (-256, 256), and the
-cross-coupling voltages |w Ld i_d| and |w Lq i_q| stay below V. The last condition bounds the rounding
+cross-coupling voltages w Ld i_d and w Lq i_q stay below V in magnitude. The last condition bounds the rounding
 of the cross-coupling coefficients to 18-bit mantissas, whose error grows with these voltages against
 the normalizing V. Outside these conditions results saturate or lose accuracy and are not held to the
 model. The bound is for one job from the same U. A model that keeps its own U over a run of jobs inside
@@ -2254,7 +2258,7 @@ program computes:
 ``vref.valid[n]`` carries i_alpha_ref and i_beta_ref with ``vref.law[n]`` = ``job.law``, and
 ``vref.v_alpha[n]`` and ``vref.v_beta[n]`` carry m_alpha and m_beta. The reported voltages vd and vq are
 m_d and m_q, and the limit flag is zero. i_alpha_ref and i_beta_ref are within 1 count of the model
-while K_h |r| stays below 2^17, and the Q1.15 outputs within 2 LSB, for 64 <= P and t_k <= N.
+while K_h r_alpha and K_h r_beta stay inside the 18-bit range, and the Q1.15 outputs within 2 LSB, for 64 <= P and t_k <= N.
 
 Outputs
 -------
@@ -2581,6 +2585,22 @@ min(B, tokens - spent + added), and a change needs at least one token at the sta
 Tokens are never negative, so the number of changes of Q in any W consecutive cycles is at most
 B + ceil(W / RATE_PERIOD). A RATE_PERIOD of 0 disables the limit: no token is needed or spent, the
 bucket stays full and K stays 0. When the path is not armed, the bucket is full (B tokens) and K is 0.
+
+Current error
+-------------
+
+The bands bound the comparator errors only up to the delay of the loop, so the current error at the
+machine exceeds the half-band by the change of the current during that delay. From the last
+modulator bit that moves a comparator output out of its band to the change at ``gate_o``, the delay is
+at most D = Dc + Ic + 6 + Dg cycles. Dc is the group delay of the comparator filter (order x OSR / 2
+modulator periods), Ic one comparator output interval (OSR modulator periods), 6 the path's pipeline
+above, and Dg the delay from ``sw.state`` to ``gate_o`` through the modulator's dead-time stage and
+the gate stage, the turn-on dead time included (see Modulator). Under the variable form, and while
+neither the dwell nor the rate limit holds a change, each alpha and beta error therefore stays within
+its half-band plus D times the largest slope of that current, which for the load is about 2/3 Vdc / L
+in per unit. A change held by the dwell or the rate limit adds its wait to D, and a moving reference
+adds its own change over D. Under the limited form the state changes only at sample events, so the
+interval between two sample events is added to D. Overshoot beyond this bound is a fault of the path.
 
 Arming and inactive states
 --------------------------

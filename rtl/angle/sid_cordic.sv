@@ -320,34 +320,40 @@ module sid_cordic
   logic [EVENT_TAG_W-1:0] res_tag_q;
   sid_trig_t res_sin_q;
   sid_trig_t res_cos_q;
-  logic signed [VEC_W-1:0] sin_folded;
-  logic signed [VEC_W-1:0] cos_folded;
+  sid_trig_t sin_up;
+  sid_trig_t sin_down;
+  sid_trig_t cos_up;
+  sid_trig_t cos_down;
   sid_trig_t sin_round;
   sid_trig_t cos_round;
+
+  // Both signs are rounded in parallel and the quadrant selects afterwards, so the select's fanout
+  // stays off the adder path.
+  assign sin_up = TRIG_W'(vec_add(sin_q, VEC_W'(2), 1'b0) >>> 2);
+  assign sin_down = TRIG_W'(vec_add(~sin_q, VEC_W'(2), 1'b0) >>> 2);
+  assign cos_up = TRIG_W'(vec_add(cos_q, VEC_W'(2), 1'b0) >>> 2);
+  assign cos_down = TRIG_W'(vec_add(~cos_q, VEC_W'(2), 1'b0) >>> 2);
 
   always_comb begin
     case (corr_tag_q.quadrant)
       2'd1: begin
-        sin_folded = cos_q;
-        cos_folded = ~sin_q;
+        sin_round = cos_up;
+        cos_round = sin_down;
       end
       2'd2: begin
-        sin_folded = ~sin_q;
-        cos_folded = ~cos_q;
+        sin_round = sin_down;
+        cos_round = cos_down;
       end
       2'd3: begin
-        sin_folded = ~cos_q;
-        cos_folded = sin_q;
+        sin_round = cos_down;
+        cos_round = sin_up;
       end
       default: begin
-        sin_folded = sin_q;
-        cos_folded = cos_q;
+        sin_round = sin_up;
+        cos_round = cos_up;
       end
     endcase
   end
-
-  assign sin_round = TRIG_W'(vec_add(sin_folded, VEC_W'(2), 1'b0) >>> 2);
-  assign cos_round = TRIG_W'(vec_add(cos_folded, VEC_W'(2), 1'b0) >>> 2);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

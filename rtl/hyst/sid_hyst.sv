@@ -152,10 +152,12 @@ module sid_hyst
   logic signed [PRODUCT_W-1:0] round_beta;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  localparam logic signed [PRODUCT_W-1:0] ROUND_HALF = 1 <<< (ROUND_SHIFT - 1);
+
   assign round_alpha = PRODUCT_W'(part_alpha_low2_q) + (PRODUCT_W'(part_alpha_high2_q) <<< SPLIT) +
-      PRODUCT_W'(1 <<< (ROUND_SHIFT - 1));
+      ROUND_HALF;
   assign round_beta = PRODUCT_W'(part_beta_low2_q) + (PRODUCT_W'(part_beta_high2_q) <<< SPLIT) +
-      PRODUCT_W'(1 <<< (ROUND_SHIFT - 1));
+      ROUND_HALF;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

@@ -182,7 +182,13 @@ module sid_pwm
   assign period_candidate[PERIOD_HOLD] = period_q;
   assign period_candidate[PERIOD_SHADOW] = shadow_period;
   assign period_candidate[PERIOD_ACTIVE] = prm_period;
-  assign period_d = period_candidate[period_source];
+  always_comb begin
+    unique case (period_source)
+      PERIOD_SHADOW: period_d = period_candidate[PERIOD_SHADOW];
+      PERIOD_ACTIVE: period_d = period_candidate[PERIOD_ACTIVE];
+      default: period_d = period_candidate[PERIOD_HOLD];
+    endcase
+  end
 
   always_comb begin
     if (cfg.restart) begin
@@ -364,7 +370,13 @@ module sid_pwm
   end
 
   assign period_next_t = sid_time_t'(period_d);
-  assign half_up_next  = half_up_candidate[period_source];
+  always_comb begin
+    unique case (period_source)
+      PERIOD_SHADOW: half_up_next = half_up_candidate[PERIOD_SHADOW];
+      PERIOD_ACTIVE: half_up_next = half_up_candidate[PERIOD_ACTIVE];
+      default: half_up_next = half_up_candidate[PERIOD_HOLD];
+    endcase
+  end
 
   // a restart cycle issues no event, so its distances are never used
   always_comb begin
