@@ -527,6 +527,7 @@ endtask
 
 // random stimulus on one axis; the set changes only while nothing is pending
 task automatic random_axis(input int n, input int steps);
+  localparam longint ERROR_MAX = REF_MAX - 13000;
   for (int step = 0; step < steps; step++) begin
     int action;
     action = $urandom_range(0, 99);
@@ -541,6 +542,9 @@ task automatic random_axis(input int n, input int steps);
       e_beta = longint'($urandom_range(0, 4 * band_beta + 20)) - 2 * band_beta - 10;
       if ($urandom_range(0, 9) == 0) e_alpha = $urandom_range(0, 1) ? band_alpha : -band_alpha;
       if ($urandom_range(0, 9) == 0) e_beta = $urandom_range(0, 1) ? band_beta + 1 : -band_beta;
+      // keep the reference (error plus current) inside the 18-bit range
+      e_alpha = e_alpha > ERROR_MAX ? ERROR_MAX : (e_alpha < -ERROR_MAX ? -ERROR_MAX : e_alpha);
+      e_beta = e_beta > ERROR_MAX ? ERROR_MAX : (e_beta < -ERROR_MAX ? -ERROR_MAX : e_beta);
       evaluate_errors(n, e_alpha, e_beta, $urandom_range(0, 63) & 'h3e, $urandom_range(0, 7) != 0);
     end else if (action < 70) begin
       repeat ($urandom_range(1, 4)) begin
