@@ -6,6 +6,7 @@ import concurrent.futures
 import os
 import pathlib
 import shlex
+import signal
 import subprocess
 import sys
 
@@ -43,6 +44,19 @@ def read_known(path):
     return known
 
 
+def run_group(command, timeout):
+    """Run a command in a process group of its own, so a time-out ends its compilers too."""
+    with subprocess.Popen(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.PIPE,
+                          text=True, start_new_session=True) as process:
+        try:
+            stdout, stderr = process.communicate(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.communicate()
+            raise
+    return subprocess.CompletedProcess(command, process.returncode, stdout, stderr)
+
+
 def judge(result, log):
     text = result.stdout + result.stderr
     log.write_text(text)
@@ -67,8 +81,7 @@ def run_sim(test, build, template, seed, timeout):
         command += " " + random_template.format(seed=seed, module=test["random_init"])
     log = build / f"sim_{test['name']}.log"
     try:
-        result = subprocess.run(shlex.split(command), cwd=ROOT, capture_output=True, text=True,
-                                timeout=timeout)
+        result = run_group(shlex.split(command), timeout)
     except subprocess.TimeoutExpired:
         log.write_text(f"timed out after {timeout} s\n")
         return False, log
@@ -87,7 +100,7 @@ def build_verilator(key, test, build, timeout):
         command += ["--coverage-line", "--coverage-user"]
     log = build / f"vl_build_{key}.log"
     try:
-        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
+        result = run_group(command, timeout)
     except subprocess.TimeoutExpired:
         log.write_text(f"timed out after {timeout} s\n")
         return None
@@ -106,7 +119,7 @@ def run_verilator(test, binary, build, seed, timeout):
     if os.environ.get("COVERAGE"):
         command.append(f"+verilator+coverage+file+{build}/cov_{test['name']}.dat")
     try:
-        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
+        result = run_group(command, timeout)
     except subprocess.TimeoutExpired:
         log.write_text(f"timed out after {timeout} s\n")
         return False, log
