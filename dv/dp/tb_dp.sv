@@ -197,10 +197,14 @@ module tb_dp;
 
   // Inputs of cycle c are driven at the falling edge inside c and outputs of c are read there.
   task automatic tick();
-    request_last = request;
-    reset_last   = rst_n;
     @(negedge clk);
   endtask
+
+  // reset and pick request as the design saw them at the last rising edge
+  always @(posedge clk) begin
+    reset_last   = rst_n;
+    request_last = request;
+  end
 
   // checks of every cycle, in one place so that the simulation build stays small
   bit monitor_on;

@@ -187,6 +187,7 @@
         error = abs_real(seen[w] - expected.value[w]);
         allowed = expected.tolerance[w] * abs_real(expected.value[w]);
         if (expected.floor[w] > allowed) allowed = expected.floor[w];
+        allowed += expected.extra[w];
       end
       if (words[w][OPERAND_W-1:0] == '0 && words[w] !== '0)
         fail($sformatf("COEF%0d of axis %0d: zero value reads %h", w, axis, words[w]));

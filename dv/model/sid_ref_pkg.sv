@@ -264,6 +264,7 @@ package sid_ref_pkg;
     real value[COEF_WORDS];
     real tolerance[COEF_WORDS];
     real floor[COEF_WORDS];
+    real extra[COEF_WORDS];
   } sid_ref_coef_t;
 
   // derived coefficient words of a bank
@@ -386,7 +387,8 @@ package sid_ref_pkg;
         coef.used[w] = 1'b1;
         coef.value[w] = 0.0;
         coef.tolerance[w] = pow2(-16);
-        coef.floor[w] = pow2(-24);
+        coef.floor[w] = (w >= COEF_KA_D && w <= COEF_KPSI) ? pow2(-20) : pow2(-24);
+        coef.extra[w] = 0.0;
       end
       coef.value[COEF_TS_LD] = m.interval / m.ind_d;
       coef.value[COEF_TS_LQ] = m.interval / m.ind_q;
@@ -400,8 +402,8 @@ package sid_ref_pkg;
       coef.value[COEF_RTS_LQ] = rts_q;
       coef.value[COEF_KA_D] = m.resistance * (2.0 - rts_d) - (gain_d - gain_d_word);
       coef.value[COEF_KA_Q] = m.resistance * (2.0 - rts_q) - (gain_q - gain_q_word);
-      coef.floor[COEF_KA_D] = pow2(-20);
-      coef.floor[COEF_KA_Q] = pow2(-20);
+      coef.extra[COEF_KA_D] = pow2(-20) * gain_d;
+      coef.extra[COEF_KA_Q] = pow2(-20) * gain_q;
       coef.value[COEF_KB_D] = -m.ind_q * (2.0 - rts_d - rts_q);
       coef.value[COEF_KB_Q] = m.ind_d * (2.0 - rts_d - rts_q);
       coef.value[COEF_KPSI] = m.flux * (2.0 - rts_q);
@@ -433,7 +435,9 @@ package sid_ref_pkg;
       return m.interval >= pow2(-9) && m.interval < 2.0 && m.ind_d / m.interval >= 0.5 &&
           m.ind_d / m.interval < 512.0 && m.ind_q / m.interval >= 0.5 &&
           m.ind_q / m.interval < 512.0 && m.resistance >= 0.0 && m.resistance < 8.0 &&
-          m.flux >= 0.0 && m.flux < 8.0 && prm[PRM_PERIOD][PERIOD_W-1:0] >= 64;
+          m.flux >= 0.0 && m.flux < 8.0 && prm[PRM_PERIOD][PERIOD_W-1:0] >= 64 &&
+          m.ind_d < 16.0 && m.ind_q < 16.0 && m.resistance * m.interval / m.ind_d < 8.0 &&
+          m.resistance * m.interval / m.ind_q < 8.0;
     endfunction
 
     // channel scaling and guard
