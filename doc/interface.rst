@@ -2293,7 +2293,7 @@ m_d and m_q under a hysteresis law. v_alpha and v_beta are the values sent on ``
      - V, the guarded DC-link voltage, 32 bits with 26 fraction bits
    * - 54
      - flags: [0] limit active (k < 1), [1] DC-link guard active (Vdc < Vmin), [2] init, [3] hold,
-       [5:4] law, [6] restart
+       [5:4] law, [6] restart. Init, hold and restart are the job's bits under every law.
    * - 55
      - number of completed control jobs of the axis, every law and hold jobs included, wrapping at
        2^32

@@ -232,7 +232,7 @@ package sid_dp_pkg;
   localparam int COEF_KPSI = 12;
   localparam int COEF_INV_INTERVAL = 13;
   localparam int COEF_INV_TS = 14;
-  localparam int COEF_SPARE = 15;
+  localparam int COEF_PSI_RTS_LQ = 15;
 
   // status words, offset from ST_DP_FIRST
   localparam int DP_ST_ID = 0;

@@ -70,6 +70,7 @@ module sid_dp_rom
   localparam sid_dp_src_t P_T1T = 6'd14;
   localparam sid_dp_src_t P_K2Q = 6'd15;
   localparam sid_dp_src_t P_TEMP = 6'd16;
+  localparam sid_dp_src_t P_PSI_RQ = 6'd17;
 
   always_comb begin
     instr_o = NOP;
@@ -268,29 +269,30 @@ module sid_dp_rom
       PC_DEADBEAT + 9'd25: instr_o = mac(D_LD, D_IALPHA, B_TRIG_LO, SRC_COS_PARK, D_LD, SH_WIDE);
       PC_DEADBEAT + 9'd26: instr_o = msub(D_LQ, D_IALPHA, B_TRIG_LO, SRC_SIN_PARK, D_LQ, SH_WIDE);
       PC_DEADBEAT + 9'd27: instr_o = msub(D_HQ, D_IALPHA, B_TRIG_HI, SRC_SIN_PARK, D_HQ, SH_WIDE);
-      PC_DEADBEAT + 9'd28: instr_o = mac(D_GQ, D_W, B_COEF, 6'(COEF_KPSI), D_GQ, SH_DB);
+      PC_DEADBEAT + 9'd28: instr_o = mac(D_GQ, D_W, B_PRM, 6'(PRM_PSI), D_GQ, SH_DB + 8'sd1);
       PC_DEADBEAT + 9'd29: instr_o = mac(D_GD, D_W2T, B_PRM, 6'(PRM_PSI), D_GD, SH_DB);
       PC_DEADBEAT + 9'd30: instr_o = mac(D_AD, SRC_ONE, B_COEF, 6'(COEF_KA_D), SRC_ZERO, SH_WIDE);
       PC_DEADBEAT + 9'd31: instr_o = mac(D_NED, D_HD, B_CONST, K_ONE, D_LD, SH_WIDE);
       PC_DEADBEAT + 9'd32: instr_o = mac(D_AQ, SRC_ONE, B_COEF, 6'(COEF_KA_Q), SRC_ZERO, SH_WIDE);
       PC_DEADBEAT + 9'd33: instr_o = mac(D_NEQ, D_HQ, B_CONST, K_ONE, D_LQ, SH_WIDE);
-      PC_DEADBEAT + 9'd34: instr_o = mac(D_BD, D_W, B_COEF, 6'(COEF_KB_D), SRC_ZERO, SH_WIDE);
+      PC_DEADBEAT + 9'd34: instr_o = msub(D_GQ, D_W, B_COEF, 6'(COEF_PSI_RTS_LQ), D_GQ, SH_DB);
       PC_DEADBEAT + 9'd35: instr_o = mac(D_BQ, D_W, B_COEF, 6'(COEF_KB_Q), SRC_ZERO, SH_WIDE);
       PC_DEADBEAT + 9'd36: instr_o = mac(D_AD, D_W2T, B_PRM, 6'(PRM_LD), D_AD, SH_WIDE);
 
       // deadbeat voltage, the rounded gain on the exact differences first
       PC_DEADBEAT + 9'd37: instr_o = msub(D_XD, D_NED, B_COEF, 6'(COEF_GD_HI), D_GD, SH_DB);
       PC_DEADBEAT + 9'd38: instr_o = mac(R_ID, D_NED, B_CONST, K_ONE, SRC_ID_REF, SH_WIDE);
-      PC_DEADBEAT + 9'd39: instr_o = msub(D_XQ, D_NEQ, B_COEF, 6'(COEF_GQ_HI), D_GQ, SH_DB);
-      PC_DEADBEAT + 9'd40: instr_o = mac(R_IQ, D_NEQ, B_CONST, K_ONE, SRC_IQ_REF, SH_WIDE);
+      PC_DEADBEAT + 9'd39: instr_o = mac(R_IQ, D_NEQ, B_CONST, K_ONE, SRC_IQ_REF, SH_WIDE);
+      PC_DEADBEAT + 9'd40: instr_o = msub(D_XQ, D_NEQ, B_COEF, 6'(COEF_GQ_HI), D_GQ, SH_DB);
       PC_DEADBEAT + 9'd41: instr_o = mac(D_AQ, D_W2T, B_PRM, 6'(PRM_LQ), D_AQ, SH_WIDE);
+      PC_DEADBEAT + 9'd42: instr_o = mac(D_BD, D_W, B_COEF, 6'(COEF_KB_D), SRC_ZERO, SH_WIDE);
       PC_DEADBEAT + 9'd44: instr_o = mac(D_XD, R_ID, B_NORM, D_AD, D_XD, SH_DB);
-      PC_DEADBEAT + 9'd45: instr_o = mac(D_XQ, R_ID, B_NORM, D_BQ, D_XQ, SH_DB);
-      PC_DEADBEAT + 9'd46: instr_o = msub(D_RT, R_V, B_RECIP, R_V, SRC_TWO, SH_WIDE);
+      PC_DEADBEAT + 9'd46: instr_o = mac(D_XQ, R_ID, B_NORM, D_BQ, D_XQ, SH_DB);
       PC_DEADBEAT + 9'd47: instr_o = mac(D_LV, R_V, B_NORM, SRC_VLIMIT, SRC_ZERO, SH_WIDE);
+      PC_DEADBEAT + 9'd48: instr_o = msub(D_RT, R_V, B_RECIP, R_V, SRC_TWO, SH_WIDE);
       PC_DEADBEAT + 9'd50: instr_o = mac(D_VD, R_IQ, B_NORM, D_BD, D_XD, SH_DB);
-      PC_DEADBEAT + 9'd51: instr_o = mac(D_VQ, R_IQ, B_NORM, D_AQ, D_XQ, SH_DB);
-      PC_DEADBEAT + 9'd52: instr_o = mac(D_RINV, D_RT, B_RECIP, R_V, SRC_ZERO, SH_WIDE);
+      PC_DEADBEAT + 9'd52: instr_o = mac(D_VQ, R_IQ, B_NORM, D_AQ, D_XQ, SH_DB);
+      PC_DEADBEAT + 9'd54: instr_o = mac(D_RINV, D_RT, B_RECIP, R_V, SRC_ZERO, SH_WIDE);
 
       // magnitudes for a small and for a large voltage, exact rotation to alpha and beta, second
       // step of 1/V; the large magnitude is biased down by its rounding, so that it never wins the
@@ -500,12 +502,16 @@ module sid_dp_rom
 
       // chunk 7: last words in place, from values held at 1/8
       PC_PREPARE + 9'd112: instr_o = mac(P_TEMP, P_K2Q, B_PRM, 6'(PRM_R), P_KA1Q, SH_WIDE - SH_WORD);
-      PC_PREPARE + 9'd113: instr_o = make_coef(SRC_W'(COEF_KA_D), P_KAD, SH_WORD);
-      PC_PREPARE + 9'd114: instr_o = make_coef(SRC_W'(COEF_KB_D), P_KBD, SH_WORD);
-      PC_PREPARE + 9'd115: instr_o = make_coef(SRC_W'(COEF_KB_Q), P_KBQ, SH_WORD);
-      PC_PREPARE + 9'd116: instr_o = make_coef(SRC_W'(COEF_KPSI), P_KPI, SH_WORD);
-      PC_PREPARE + 9'd117: instr_o = mac(SRC_W'(COEF_SPARE), SRC_ZERO, B_ZERO, '0, SRC_ZERO, SH_WIDE);
+      PC_PREPARE + 9'd113: begin
+        instr_o = mac(P_PSI_RQ, SRC_ONE, B_PRM, 6'(PRM_PSI), P_KPI, SH_WIDE - SH_WORD + 8'sd1);
+        instr_o.neg_c = 1'b1;
+      end
+      PC_PREPARE + 9'd114: instr_o = make_coef(SRC_W'(COEF_KA_D), P_KAD, SH_WORD);
+      PC_PREPARE + 9'd115: instr_o = make_coef(SRC_W'(COEF_KB_D), P_KBD, SH_WORD);
+      PC_PREPARE + 9'd116: instr_o = make_coef(SRC_W'(COEF_KB_Q), P_KBQ, SH_WORD);
+      PC_PREPARE + 9'd117: instr_o = make_coef(SRC_W'(COEF_KPSI), P_KPI, SH_WORD);
       PC_PREPARE + 9'd118: instr_o = make_coef(SRC_W'(COEF_KA_Q), P_TEMP, SH_WORD);
+      PC_PREPARE + 9'd119: instr_o = make_coef(SRC_W'(COEF_PSI_RTS_LQ), P_PSI_RQ, SH_WORD);
       PC_PREPARE + 9'd125: instr_o = control(CTL_FINISH);
 
       // chunk numbers past the program
