@@ -283,7 +283,7 @@ package sid_ref_pkg;
   localparam int COEF_KPSI = 12;
   localparam int COEF_INV_INTERVAL = 13;
   localparam int COEF_INV_TS = 14;
-  localparam int COEF_RESERVED = 15;
+  localparam int COEF_PSI_RTS_LQ = 15;
 
   localparam int PRM_HYST_SCALE_WORD = 24;
   localparam longint HYST_REF_MAX = 2 ** (HYST_REF_W - 1) - 1;
@@ -409,9 +409,8 @@ package sid_ref_pkg;
       coef.value[COEF_KPSI] = m.flux * (2.0 - rts_q);
       coef.value[COEF_INV_INTERVAL] = 1.0 / interval_cycles(prm);
       coef.value[COEF_INV_TS] = 1.0 / m.interval;
-      coef.value[COEF_RESERVED] = 0.0;
-      coef.tolerance[COEF_RESERVED] = 0.0;
-      coef.floor[COEF_RESERVED] = 0.0;
+      coef.value[COEF_PSI_RTS_LQ] = m.flux * rts_q;
+      coef.floor[COEF_PSI_RTS_LQ] = pow2(-22);
       return coef;
     endfunction
 
