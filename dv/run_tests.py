@@ -92,7 +92,7 @@ def build_verilator(key, test, build, timeout):
     mdir = build / f"vl_{key}"
     command = [
         "verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-        "-O1", "--x-assign", "unique", "--x-initial", "unique", "-j", "2",
+        "-O1", "--x-assign", "unique", "--x-initial", "unique", "-j", "4",
         "-f", test["flist"], "--top-module", test["top"], "-Mdir", str(mdir),
         *test["c_files"],
     ]
@@ -134,6 +134,7 @@ def main():
     parser.add_argument("--seed", default="1")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--build-timeout", type=int, default=2400)
     parser.add_argument("--only", default="")
     parser.add_argument("--no-verilator", action="store_true")
     options = parser.parse_args()
@@ -154,17 +155,18 @@ def main():
 
     outcomes = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        futures = {}
-        for test in tests:
-            futures[pool.submit(run_sim, test, build, template, options.seed,
-                                options.timeout)] = ("sim", test)
+        # the Verilator builds are the longest steps, so they start first
         binaries = {}
         if not options.no_verilator:
             for test in tests:
                 key = f"{test['top']}_{pathlib.Path(test['flist']).stem}"
                 if key not in binaries:
                     binaries[key] = (pool.submit(build_verilator, key, test, build,
-                                                 options.timeout), test)
+                                                 options.build_timeout), test)
+        futures = {}
+        for test in tests:
+            futures[pool.submit(run_sim, test, build, template, options.seed,
+                                options.timeout)] = ("sim", test)
         for future, (kind, test) in futures.items():
             outcomes[f"sim:{test['name']}"] = future.result()
         vl_futures = {}
