@@ -45,7 +45,7 @@ function automatic void build_reg_map();
   add_reg(REG_GLB_STATUS, "GLB_STATUS", REG_LIVE, 0, 0, 1'b1);
   add_reg(REG_GLB_IRQ_STATUS, "GLB_IRQ_STATUS", REG_W1C, 0, 32'h3, 1'b0);
   add_reg(REG_GLB_IRQ_ENABLE, "GLB_IRQ_ENABLE", REG_RW, 0, 32'h3, 1'b0);
-  add_reg(REG_CAP_CTRL, "CAP_CTRL", REG_RW, 0, 0, 1'b0);
+  add_reg(REG_CAP_CTRL, "CAP_CTRL", REG_RW, 0, 32'h0000_ff02, 1'b1);
   add_reg(REG_CAP_STATUS, "CAP_STATUS", REG_LIVE, 0, 0, 1'b1);
   for (int i = 0; i < PM_COUNT_WORDS; i++) begin
     add_reg(REG_PM_COUNT_BASE + PADDR_W'(4 * i), $sformatf("PM_COUNT[%0d]", i), REG_LIVE, 0, 0,
@@ -59,6 +59,10 @@ function automatic void build_reg_map();
             1'b0);
     add_reg(axis_addr(axis, AX_IRQ_ENABLE), $sformatf("AX%0d_IRQ_ENABLE", axis), REG_RW, 0, 32'h3f,
             1'b0);
+    for (int word = 0; word < COEF_WORDS; word++) begin
+      add_reg(axis_addr(axis, AX_COEF_BASE + 10'(4 * word)), $sformatf("AX%0d_COEF[%0d]", axis, word
+              ), REG_LIVE, 0, 0, 1'b1);
+    end
     for (int word = 0; word < CFG_WORDS; word++) begin
       add_reg(cfg_addr(axis, word), $sformatf("AX%0d_CFG[%0d]", axis, word), REG_RW, 0, cfg_mask(
               word), 1'b0, 1'b1);
@@ -72,13 +76,8 @@ function automatic void build_reg_map();
               '1, 1'b0);
     end
     for (int word = 0; word < STATUS_WORDS; word++) begin
-      if (word >= 56) begin
-        add_reg(status_addr(axis, word), $sformatf("AX%0d_STATUS[%0d]", axis, word), REG_RO, 0, '1,
-                1'b1);
-      end else begin
-        add_reg(status_addr(axis, word), $sformatf("AX%0d_STATUS[%0d]", axis, word), REG_LIVE, 0, 0,
-                1'b1);
-      end
+      add_reg(status_addr(axis, word), $sformatf("AX%0d_STATUS[%0d]", axis, word), REG_LIVE, 0, 0,
+              1'b1);
     end
   end
 endfunction
@@ -147,6 +146,11 @@ task automatic check_reset_values(input bit skip_trip_bit);
         read_expect(desc.addr, desc.reset, skip_trip_bit && desc.name.substr(0, 1
                     ) == "AX" ? ~32'h1 : '1, desc.name);
       end
+      REG_CMD: begin
+        // the coefficients become valid on their own after a core reset
+        read_expect(desc.addr, desc.reset, desc.name.substr(0, 1) == "AX" ? ~(32'h1 <<
+                    AX_CMD_COEF_VALID) : '1, desc.name);
+      end
       default: read_expect(desc.addr, desc.reset, '1, desc.name);
     endcase
   end
@@ -195,7 +199,7 @@ task automatic test_reg_rw();
   read_expect(REG_GLB_CMD, 0, '1, "GLB_CMD");
   for (int axis = 0; axis < NUM_AXES; axis++) begin
     write_expect_ok(axis_addr(axis, AX_CMD), 32'h0, 4'hf, "AX_CMD");
-    read_expect(axis_addr(axis, AX_CMD), 0, '1, "AX_CMD");
+    read_expect(axis_addr(axis, AX_CMD), 0, ~(32'h1 << AX_CMD_COEF_VALID), "AX_CMD");
   end
 endtask
 
@@ -251,7 +255,8 @@ task automatic test_reg_errors();
   for (int axis = 0; axis < NUM_AXES; axis++) begin
     unmapped.push_back(axis_addr(axis, 10'h014));
     unmapped.push_back(axis_addr(axis, 10'h018));
-    unmapped.push_back(axis_addr(axis, 10'h080));
+    unmapped.push_back(axis_addr(axis, 10'h07C));
+    unmapped.push_back(axis_addr(axis, 10'h0C0));
     unmapped.push_back(axis_addr(axis, 10'h0FC));
   end
   foreach (unmapped[i]) begin
@@ -288,6 +293,9 @@ task automatic test_reg_errors();
     end
     for (int word = 0; word < STATUS_WORDS; word += 5) begin
       access_expect_error(1'b1, status_addr(axis, word), "STATUS");
+    end
+    for (int word = 0; word < COEF_WORDS; word += 5) begin
+      access_expect_error(1'b1, axis_addr(axis, AX_COEF_BASE + 10'(4 * word)), "COEF");
     end
   end
 
@@ -331,7 +339,9 @@ task automatic core_accesses_in_reset();
     for (int word = 0; word < STATUS_WORDS; word += 9) begin
       access_expect_error(1'b0, status_addr(axis, word), "STATUS in core reset");
     end
+    access_expect_error(1'b0, axis_addr(axis, AX_COEF_BASE), "COEF in core reset");
   end
+  access_expect_error(1'b0, REG_CAP_CTRL, "CAP_CTRL in core reset");
 
   // the rest of the map works normally
   read_expect(REG_ID, SID_ID_VALUE, '1, "ID in core reset");
@@ -745,6 +755,17 @@ task automatic expect_commit(input int axis, input bit pending, input string whe
 endtask
 
 // CAP_CTRL has no field given, so only the strobed bytes may take written ones
+task automatic wait_parked(input bit parked);
+  logic [31:0] data;
+  int polls;
+  polls = 0;
+  do begin
+    bus_read(REG_GLB_STATUS, data);
+    polls++;
+  end while (data[0] != parked && polls < 100);
+  check(data[0] == parked, $sformatf("GLB_STATUS %08h, PARKED not %0b", data, parked));
+endtask
+
 task automatic cap_ctrl_strobe(input logic [31:0] data, input logic [3:0] strobe);
   logic [31:0] old_value;
   logic [31:0] after;
@@ -772,16 +793,17 @@ task automatic test_reg_commit_other();
     other = (axis + 1) % NUM_AXES;
     committed = 32'd2000 + 32'(axis);
 
-    // slow preparation holds the commit
-    write_expect_ok(cfg_addr(axis, CFG_SCHED_FIRST), 32'd15 << 8, 4'hf, "SCHED_CTRL");
+    // park holds the commit: no preparation chunk is issued while parked
+    write_expect_ok(REG_GLB_CTRL, 32'h1 << GLB_CTRL_PARK, 4'hf, "GLB_CTRL");
+    wait_parked(1'b1);
     write_expect_ok(shadow_addr(axis, PRM_TIMER), committed, 4'hf, "PRM_SHADOW");
     write_expect_ok(axis_addr(axis, AX_CMD), 32'h1 << AX_CMD_COMMIT, 4'hf, "AX_CMD");
     expect_commit(axis, 1'b1, "after the commit write");
     expect_commit(other, 1'b0, "on the other axis");
     access_expect_error(1'b1, shadow_addr(axis, PRM_TIMER), "pending PRM_SHADOW");
 
-    // park stays clear, or the commit would apply at once
-    write_read_ok(REG_GLB_CTRL, 32'hffff_fffe, 32'h1, "GLB_CTRL");
+    // park stays set, or the commit would be prepared and applied
+    write_read_ok(REG_GLB_CTRL, 32'hffff_ffff, 32'h1, "GLB_CTRL");
     write_read_ok(REG_SDM_DIV, 32'hffff_ffc0 | 32'(21 + axis), 32'h3f, "SDM_DIV");
     write_read_ok(REG_GLB_IRQ_ENABLE, 32'h5a5a_5a5a ^ 32'(axis), 32'h3, "GLB_IRQ_ENABLE");
     cap_ctrl_strobe(32'ha5c3_3c5a ^ {8{axis[3:0]}}, 4'hf);
@@ -801,13 +823,14 @@ task automatic test_reg_commit_other();
     check(slverr === 1'b1, $sformatf("axis %0d shadow write while pending not refused", axis));
     expect_commit(axis, 1'b1, "after the refused shadow write");
 
-    // the commit applies exactly the committed word
+    // out of park, the commit applies exactly the committed word
+    write_expect_ok(REG_GLB_CTRL, 32'h0, 4'hf, "GLB_CTRL");
+    wait_parked(1'b0);
     wait_commit(axis);
     read_expect(active_addr(axis, PRM_TIMER), committed & prm_mask(PRM_TIMER), '1, "PRM_ACTIVE");
     read_expect(shadow_addr(axis, PRM_TIMER), committed & prm_mask(PRM_TIMER), '1, "PRM_SHADOW");
 
     // back to reset values
-    write_expect_ok(cfg_addr(axis, CFG_SCHED_FIRST), 32'h0, 4'hf, "SCHED_CTRL");
     write_expect_ok(REG_SDM_DIV, 32'd20, 4'hf, "SDM_DIV");
     write_expect_ok(REG_GLB_IRQ_ENABLE, 32'h0, 4'hf, "GLB_IRQ_ENABLE");
     write_expect_ok(REG_CAP_CTRL, 32'h0, 4'hf, "CAP_CTRL");

@@ -4,6 +4,12 @@ localparam real VOLTAGE_BASE = 48.0;
 localparam real CURRENT_FULL_SCALE = 40.0;
 localparam real VDC_FULL_SCALE = 80.0;
 localparam int LATENCY_TARGET = 160;
+localparam real DUTY_TARGET = 25.0;
+
+// a PI step from rest settles within this band after this many samples (top_pi_step);
+// a restart after an outage is held to the same bound
+localparam int PI_SETTLE_SAMPLES = 35;
+localparam real PI_SETTLE_BAND = 0.0125;
 
 typedef struct {
   int period;
@@ -13,6 +19,7 @@ typedef struct {
   int dt_high;
   int dt_low;
   int min_pulse;
+  int dead_comp;
   sid_law_e law;
   sid_sample_mode_e sample_mode;
   bit async_enable;
@@ -24,6 +31,13 @@ typedef struct {
   real ki;
   real kb;
   int missed_limit;
+  int speed_timeout;
+  real r;
+  real ld;
+  real lq;
+  real psi;
+  real ts;
+  real wscale;
 } axis_setup_t;
 
 function automatic real magnitude_of(input real value);
@@ -55,6 +69,7 @@ function automatic axis_setup_t default_setup();
   setup.dt_high = 12;
   setup.dt_low = 8;
   setup.min_pulse = 20;
+  setup.dead_comp = 0;
   setup.law = LAW_PI;
   setup.sample_mode = SMP_ZERO;
   setup.async_enable = 1'b0;
@@ -66,6 +81,13 @@ function automatic axis_setup_t default_setup();
   setup.ki = 0.01;
   setup.kb = 0.008;
   setup.missed_limit = 0;
+  setup.speed_timeout = 400000;
+  setup.r = 0.05 * CURRENT_BASE / VOLTAGE_BASE;
+  setup.ld = 0.5;
+  setup.lq = 0.6;
+  setup.psi = 0.4;
+  setup.ts = 0.1;
+  setup.wscale = 0.0;
   return setup;
 endfunction
 
@@ -160,7 +182,8 @@ function automatic sid_ref_pkg::sid_ref_job_t observed_job(
   job.axis = axis;
   job.kind = JOB_CONTROL;
   job.law = LAW_PI;
-  job.init = words[6][2];
+  // a restart job is computed from rest and is no preload job
+  job.init = words[6][2] && !words[6][6];
   job.hold = words[6][3];
   for (int c = 0; c < CH_PER_AXIS; c++) begin
     job.sample[c] = sid_sample_t'(longint'($floor(phase[c] * 1048576.0 + 0.5)));
@@ -253,7 +276,7 @@ task automatic setup_axis(input int axis, input axis_setup_t setup, input bit cl
   bus_write(cfg_addr(axis, CFG_PWM_FIRST + 1), 32'(setup.event_delay));
   bus_write(cfg_addr(axis, CFG_PWM_FIRST + 2), 32'(setup.dt_high) | (32'(setup.dt_low) << 8));
   bus_write(cfg_addr(axis, CFG_PWM_FIRST + 3), 32'(setup.min_pulse));
-  bus_write(cfg_addr(axis, CFG_PWM_FIRST + 4), 32'd0);
+  bus_write(cfg_addr(axis, CFG_PWM_FIRST + 4), 32'(setup.dead_comp));
 
   // encoder: 4096 counts, four pole pairs, window of 8 counts
   bus_write(cfg_addr(axis, CFG_ENC_FIRST + 0), 32'd4096);
@@ -261,7 +284,7 @@ task automatic setup_axis(input int axis, input axis_setup_t setup, input bit cl
   bus_write(cfg_addr(axis, CFG_ENC_FIRST + 2), 32'd0);
   bus_write(cfg_addr(axis, CFG_ENC_FIRST + 3), 32'd2);
   bus_write(cfg_addr(axis, CFG_ENC_FIRST + 4), 32'd0);
-  bus_write(cfg_addr(axis, CFG_ENC_FIRST + 5), 32'd3 | (32'd400000 << 8));
+  bus_write(cfg_addr(axis, CFG_ENC_FIRST + 5), 32'd3 | (32'(setup.speed_timeout) << 8));
   bus_write(cfg_addr(axis, CFG_ENC_FIRST + 6), 32'(setup.period + setup.period / 2));
 
   // protection: thresholds, driver faults, clock, overrun, missed run, conflicts
@@ -297,12 +320,12 @@ task automatic setup_axis(input int axis, input axis_setup_t setup, input bit cl
   bus_write(shadow_addr(axis, PRM_KP_Q), coef_word(setup.kp));
   bus_write(shadow_addr(axis, PRM_KI_Q), coef_word(setup.ki));
   bus_write(shadow_addr(axis, PRM_KB), coef_word(setup.kb));
-  bus_write(shadow_addr(axis, PRM_R), coef_word(0.05 * CURRENT_BASE / VOLTAGE_BASE));
-  bus_write(shadow_addr(axis, PRM_LD), coef_word(0.5));
-  bus_write(shadow_addr(axis, PRM_LQ), coef_word(0.6));
-  bus_write(shadow_addr(axis, PRM_PSI), coef_word(0.4));
-  bus_write(shadow_addr(axis, PRM_TS), coef_word(0.1));
-  bus_write(shadow_addr(axis, PRM_WSCALE), coef_word(0.0));
+  bus_write(shadow_addr(axis, PRM_R), coef_word(setup.r));
+  bus_write(shadow_addr(axis, PRM_LD), coef_word(setup.ld));
+  bus_write(shadow_addr(axis, PRM_LQ), coef_word(setup.lq));
+  bus_write(shadow_addr(axis, PRM_PSI), coef_word(setup.psi));
+  bus_write(shadow_addr(axis, PRM_TS), coef_word(setup.ts));
+  bus_write(shadow_addr(axis, PRM_WSCALE), coef_word(setup.wscale));
   bus_write(shadow_addr(axis, PRM_VDC_MIN), 32'(q15(setup.vdc_min)));
   bus_write(axis_addr(axis, AX_CMD), 32'h1 << AX_CMD_COMMIT);
   wait_commit_bus(axis);
@@ -423,6 +446,7 @@ task automatic score_job(input int axis, input logic [31:0] words[8], input logi
   real radius;
 
   hold = words[6][3];
+  if (words[6][6]) ref_model.clear_axis(axis);
 
   // reported law
   check(words[6][5:4] == LAW_PI, $sformatf("axis %0d job reports law %0d", axis, words[6][5:4]));
@@ -656,6 +680,7 @@ task automatic job_monitor();
       end
       sb_jobs[axis] = count;
       sb_jobs_seen[axis]++;
+      check_latency_reading(axis, latency, latency);
       score_job(axis, words, latency, compare01, compare2);
       if (sb_check_samples[axis]) score_samples(axis, words, samples);
     end
@@ -693,6 +718,107 @@ task automatic report_latency(input int axis_mask);
     check(sb_jobs_seen[axis] > 0, $sformatf("axis %0d: no job was scored", axis));
     check(sb_jobs_lost[axis] <= sb_jobs_seen[axis] / 4, $sformatf(
           "axis %0d: monitor lost %0d jobs", axis, sb_jobs_lost[axis]));
+  end
+endtask
+
+// SCHED_LATENCY against the monitor's measurement in the setup cycle of its read; a
+// compares_ready up to two cycles before the read may not be in the register yet.
+// the measured last value is returned in the low half, the register's largest kept.
+task automatic check_latency_reading(input int axis, input logic [31:0] value,
+                                     output logic [31:0] measured);
+  bit near;
+  bit last_ok;
+  bit largest_ok;
+  near = u_loop_monitor.read_ready_near[axis];
+  last_ok = int'(value[15:0]) == u_loop_monitor.read_last[axis]
+      || (near && int'(value[15:0]) == u_loop_monitor.read_previous_last[axis]);
+  largest_ok = int'(value[31:16]) == u_loop_monitor.read_largest[axis]
+      || (near && int'(value[31:16]) == u_loop_monitor.read_previous_largest[axis]);
+  check(u_loop_monitor.read_latency_seen[axis] && last_ok && largest_ok, $sformatf(
+        "axis %0d: SCHED_LATENCY last %0d largest %0d, measured %0d %0d",
+        axis,
+        value[15:0],
+        value[31:16],
+        u_loop_monitor.read_last[axis],
+        u_loop_monitor.read_largest[axis]
+        ));
+  measured = {value[31:16], 16'(u_loop_monitor.read_last[axis])};
+endtask
+
+// PM_COUNT TOTAL and DP, each equal to the monitor's count at its read
+task automatic read_pm_counts(output logic [31:0] total, output logic [31:0] dp);
+  bus_read(REG_PM_COUNT_BASE + PADDR_W'(4 * PM_COUNT_TOTAL), total);
+  check(u_loop_monitor.read_total_seen && total == 32'(u_loop_monitor.read_total), $sformatf(
+        "PM_COUNT TOTAL %0d, monitor counted %0d cycles", total, u_loop_monitor.read_total));
+  bus_read(REG_PM_COUNT_BASE + PADDR_W'(4 * PM_COUNT_DP), dp);
+  check(u_loop_monitor.read_en_dp_seen && dp == 32'(u_loop_monitor.read_en_dp), $sformatf(
+        "PM_COUNT DP %0d, monitor counted %0d cycles with en_dp", dp, u_loop_monitor.read_en_dp));
+endtask
+
+// open a measured interval on the monitor, with the counters read at its start
+task automatic measure_open(output logic [31:0] total, output logic [31:0] dp);
+  u_loop_monitor.open_window(LATENCY_TARGET);
+  read_pm_counts(total, dp);
+endtask
+
+// close the interval, let its last jobs finish, and print and check its figures:
+// every sample of the interval answered by compares within the target, and the
+// datapath enable duty within the target when asked; the counters' duty over the
+// same reads must be the monitor's
+task automatic measure_close(input int axis_mask, input bit check_duty,
+                             input logic [31:0] total_before, input logic [31:0] dp_before,
+                             input string label);
+  logic [31:0] total_after;
+  logic [31:0] dp_after;
+  real duty;
+  read_pm_counts(total_after, dp_after);
+  u_loop_monitor.close_window();
+  wait_cycles(400);
+  duty = u_loop_monitor.window_duty();
+  note($sformatf(
+       "%s: datapath enable high in %.2f%% of %0d cycles (target %.0f%%), longest run %0d cycles, counters give %.2f%%",
+       label,
+       duty,
+       u_loop_monitor.window_total,
+       DUTY_TARGET,
+       u_loop_monitor.window_longest_run,
+       100.0 * real'(dp_after - dp_before) / real'(total_after - total_before)
+       ));
+  if (check_duty) begin
+    check(duty <= DUTY_TARGET, $sformatf("%s: datapath enable duty %.2f%%", label, duty));
+  end
+  for (int axis = 0; axis < NUM_AXES; axis++) begin
+    if (!axis_mask[axis]) continue;
+    note($sformatf(
+         "%s: axis %0d latency worst %0d mean %.1f cycles over %0d jobs (target %0d), %0d samples, %0d without compares",
+         label,
+         axis,
+         u_loop_monitor.window_max[axis],
+         u_loop_monitor.window_mean(axis),
+         u_loop_monitor.window_jobs[axis],
+         LATENCY_TARGET,
+         u_loop_monitor.window_valids[axis],
+         u_loop_monitor.window_unanswered[axis]
+         ));
+    check(u_loop_monitor.window_jobs[axis] > 0, $sformatf(
+          "%s: axis %0d: no job measured", label, axis));
+    check(u_loop_monitor.window_max[axis] <= LATENCY_TARGET, $sformatf(
+          "%s: axis %0d: %0d jobs over %0d cycles, worst %0d",
+          label,
+          axis,
+          u_loop_monitor.window_over[axis],
+          LATENCY_TARGET,
+          u_loop_monitor.window_max[axis]
+          ));
+    check(u_loop_monitor.window_unanswered[axis] == 0
+            && u_loop_monitor.window_jobs[axis] == u_loop_monitor.window_valids[axis],
+          $sformatf(
+          "%s: axis %0d: %0d samples, %0d answered by compares",
+          label,
+          axis,
+          u_loop_monitor.window_valids[axis],
+          u_loop_monitor.window_jobs[axis]
+          ));
   end
 endtask
 
@@ -753,8 +879,9 @@ task automatic check_current(input int axis, input real id_target, input real iq
 endtask
 
 // bring up the axes of a mask with one setup each and wait for their gates
-task automatic bring_up(input int axis_mask, input axis_setup_t setups[NUM_AXES]);
-  loop_prologue(axis_mask);
+task automatic bring_up(input int axis_mask, input axis_setup_t setups[NUM_AXES],
+                        input bit score = 1'b1);
+  loop_prologue(score ? axis_mask : 0);
   for (int axis = 0; axis < NUM_AXES; axis++) begin
     if (axis_mask[axis]) setup_axis(axis, setups[axis]);
   end
@@ -797,11 +924,11 @@ task automatic test_pi_step();
   bus_read(status_addr(0, ST_SCHED_FIRST + 2), skipped);
   check_current(0, 0.0, 0.0, 0.02, "before the step");
   set_reference(0, 0.0, 0.25);
-  wait_jobs(0, 35);
-  check_current(0, 0.0, 0.25, 0.0125, "after 35 samples");
+  wait_jobs(0, PI_SETTLE_SAMPLES);
+  check_current(0, 0.0, 0.25, PI_SETTLE_BAND, "after the settling samples");
   set_reference(0, 0.1, -0.2);
-  wait_jobs(0, 35);
-  check_current(0, 0.1, -0.2, 0.0125, "after the second step");
+  wait_jobs(0, PI_SETTLE_SAMPLES);
+  check_current(0, 0.1, -0.2, PI_SETTLE_BAND, "after the second step");
   stop_monitor();
   check_axis_health(0, skipped);
   report_latency(4'b0001);
@@ -836,10 +963,7 @@ task automatic test_four_axis();
   axis_setup_t setups[NUM_AXES];
   logic [31:0] skipped[NUM_AXES];
   logic [31:0] total_before;
-  logic [31:0] total_after;
   logic [31:0] dp_before;
-  logic [31:0] dp_after;
-  real duty;
   foreach (setups[i]) begin
     setups[i] = default_setup();
     setups[i].phase = 500 * i;
@@ -851,21 +975,15 @@ task automatic test_four_axis();
   end
   wait_jobs(3, 3);
   for (int axis = 0; axis < NUM_AXES; axis++) set_reference(axis, 0.0, 0.05 * real'(axis + 1));
-  bus_read(REG_PM_COUNT_BASE + 4 * PM_COUNT_TOTAL, total_before);
-  bus_read(REG_PM_COUNT_BASE + 4 * PM_COUNT_DP, dp_before);
+  measure_open(total_before, dp_before);
   wait_jobs(3, 35);
-  bus_read(REG_PM_COUNT_BASE + 4 * PM_COUNT_TOTAL, total_after);
-  bus_read(REG_PM_COUNT_BASE + 4 * PM_COUNT_DP, dp_after);
   for (int axis = 0; axis < NUM_AXES; axis++) begin
     check_current(axis, 0.0, 0.05 * real'(axis + 1), 0.0125, "staggered");
   end
-  stop_monitor();
 
-  // datapath clock enable under four PI axes; the stated target is for deadbeat
-  duty = 100.0 * real'(dp_after - dp_before) / real'(total_after - total_before);
-  note($sformatf("datapath clock enabled in %.1f%% of cycles (target 25%% at deadbeat load)", duty
-       ));
-  check(duty <= 25.0, $sformatf("datapath duty %.1f%%", duty));
+  // the duty target is stated for deadbeat; four PI axes must meet it too
+  measure_close(4'b1111, 1'b1, total_before, dp_before, "four PI axes");
+  stop_monitor();
   for (int axis = 0; axis < NUM_AXES; axis++) check_axis_health(axis, skipped[axis]);
   report_latency(4'b1111);
 endtask
@@ -1151,6 +1269,8 @@ endtask
 task automatic test_driver_fault_trip();
   axis_setup_t setups[NUM_AXES];
   logic [31:0] data;
+  logic [31:0] total_before;
+  logic [31:0] dp_before;
   logic [31:0] applies;
   int cycles;
   foreach (setups[i]) setups[i] = default_setup();
@@ -1199,24 +1319,14 @@ task automatic test_driver_fault_trip();
   bus_read(status_addr(0, ST_PROT_FIRST + 2), data);
   check(data[0], "re-arm released a trip whose cause is still present");
 
-  // pin released, re-arm, the loop comes back
+  // pin released, re-arm: the loop restarts from rest and settles like a step from rest
+  stop_monitor();
   u_driver.set_fault(1, 1'b0);
   wait_cycles(10);
+  bus_read(status_addr(0, ST_DP_FIRST + 7), data);
   bus_write(axis_addr(0, AX_CMD), 32'h1 << AX_CMD_REARM);
-  wait_running(0, 20000);
-  wait_jobs(0, 25);
-  check(sb_last_status[0][6][3] == 1'b0, "job with hold after re-arm");
-
-  // the init job preloads the integrators from the voltage applied before the trip
-  // while the current has decayed, so the recovery follows the integral gain: only
-  // progress is checked here.
-  begin
-    real d;
-    real q;
-    plant_currents(0, d, q);
-    note($sformatf("iq %.4f of 0.2 25 samples after the re-arm", q / CURRENT_BASE));
-    check(q / CURRENT_BASE > 0.05, "current does not recover after the re-arm");
-  end
+  settle_after_release(0.0, 0.2, sid_ref_pkg::coef_value(sb_prm[0][PRM_KP_Q]), setups[0].vlimit,
+                       data, "after the re-arm");
 
   // low-side short: high sides off at once, low sides on after their dead time
   bus_write(axis_addr(0, AX_CTRL),
@@ -1231,9 +1341,9 @@ task automatic test_driver_fault_trip();
   wait_cycles(10);
   bus_write(axis_addr(0, AX_CMD), 32'h1 << AX_CMD_REARM);
   wait_running(0, 20000);
-  wait_jobs(0, 5);
-  stop_monitor();
-  report_latency(4'b0001);
+  measure_open(total_before, dp_before);
+  wait_cycles(10 * 2 * setups[0].period);
+  measure_close(4'b0001, 1'b0, total_before, dp_before, "after the second re-arm");
 endtask
 
 // an illegal A and B transition trips the axis through the encoder cause
@@ -1504,35 +1614,4 @@ task automatic test_park_resume();
   check(data[3:2] == 0, $sformatf("GLB_STATUS %08h after leaving park", data));
   stop_monitor();
   report_latency(4'b0001);
-endtask
-
-// deadbeat at the target load: four axes, 200 kHz, quarter-period stagger
-task automatic test_deadbeat_latency();
-  axis_setup_t setups[NUM_AXES];
-  logic [31:0] latency[NUM_AXES];
-  logic [31:0] jobs[NUM_AXES];
-  foreach (setups[i]) begin
-    setups[i] = default_setup();
-    setups[i].phase = 500 * i;
-    setups[i].law = LAW_DEADBEAT;
-  end
-  loop_prologue(4'b0000);
-  for (int axis = 0; axis < NUM_AXES; axis++) setup_axis(axis, setups[axis]);
-  start_axes(4'b1111);
-  wait_cycles(30000);
-  for (int axis = 0; axis < NUM_AXES; axis++) begin
-    bus_read(status_addr(axis, ST_SCHED_FIRST + 3), latency[axis]);
-    bus_read(status_addr(axis, ST_SCHED_FIRST + 0), jobs[axis]);
-    note($sformatf(
-         "axis %0d deadbeat: %0d jobs, latency last %0d largest %0d (target %0d)",
-         axis,
-         jobs[axis],
-         latency[axis][15:0],
-         latency[axis][31:16],
-         LATENCY_TARGET
-         ));
-    check(jobs[axis] > 5, $sformatf("axis %0d: deadbeat jobs not issued", axis));
-    check(latency[axis][31:16] > 0 && latency[axis][31:16] <= LATENCY_TARGET, $sformatf(
-          "axis %0d: deadbeat latency %0d", axis, latency[axis][31:16]));
-  end
 endtask

@@ -483,8 +483,75 @@ task automatic read_next_job(input logic [31:0] after, input int limit, output l
   words[7] = count;
 endtask
 
-// a tripped axis keeps its integrators at the preload, so the re-armed loop starts
-// from the voltage applied before the trip
+// the first job after a release restarts from rest: no voltage is applied before its
+// compares load, so it gives the proportional term of its error alone (feedforward is
+// off in these tests). From that job on the loop is held to the settling of a step
+// from rest in top_pi_step. The job monitor must be stopped.
+task automatic settle_after_release(input real id_ref, input real iq_ref, input real kp,
+                                    input real radius, input logic [31:0] after,
+                                    input string label);
+  logic [31:0] count;
+  logic [31:0] words[8];
+  int hold_jobs;
+  int inside_from;
+  real volts;
+  real expect_d;
+  real expect_q;
+  real magnitude;
+  hold_jobs = 0;
+  count = after;
+  do begin
+    read_next_job(count, 10000, count, words);
+    if (words[6][3]) hold_jobs++;
+  end while (words[6][3] && hold_jobs < 8);
+  check(!words[6][3] && words[6][2] && words[6][6], $sformatf(
+        "%s: first job after the release has flags %02h", label, words[6][6:0]));
+  volts = sid_ref_pkg::wide_value(words[5]);
+  expect_d = kp * (id_ref - from_q15(words[0][15:0])) / volts;
+  expect_q = kp * (iq_ref - from_q15(words[1][15:0])) / volts;
+  magnitude = $sqrt(expect_d * expect_d + expect_q * expect_q);
+  if (magnitude > radius) begin
+    expect_d = expect_d * radius / magnitude;
+    expect_q = expect_q * radius / magnitude;
+  end
+  note($sformatf(
+       "%s: first job after the release: vd %.5f vq %.5f flags %02h, from rest %.5f %.5f",
+       label,
+       from_q15(words[2][15:0]),
+       from_q15(words[3][15:0]),
+       words[6][6:0],
+       expect_d,
+       expect_q
+       ));
+  check(magnitude_of(from_q15(words[2][15:0]) - expect_d) * 32768.0 <= 4.0 && magnitude_of(
+        from_q15(words[3][15:0]) - expect_q) * 32768.0 <= 4.0, $sformatf(
+        "%s: first job after the release does not start from rest", label));
+
+  // the jobs of the settling interval, each one after the other
+  inside_from = -1;
+  for (int job = 1; job < PI_SETTLE_SAMPLES; job++) begin
+    logic [31:0] previous;
+    real error;
+    previous = count;
+    read_next_job(count, 10000, count, words);
+    check(count == previous + 1, $sformatf("%s: job %0d read after job %0d", label, count, previous
+          ));
+    error = $sqrt((from_q15(words[0][15:0]) - id_ref) ** 2 + (from_q15(words[1][15:0]) - iq_ref) ** 2);
+    if (error > PI_SETTLE_BAND) inside_from = -1;
+    else if (inside_from < 0) inside_from = job;
+  end
+  note($sformatf(
+       "%s: reported current inside %.4f of the reference from sample %0d after the release on (bound %0d)",
+       label,
+       PI_SETTLE_BAND,
+       inside_from,
+       PI_SETTLE_SAMPLES
+       ));
+  sb_last_status[0] = words;
+  check_current(0, id_ref, iq_ref, PI_SETTLE_BAND, {label, ", settling of a step from rest"});
+endtask
+
+// a tripped axis runs hold jobs, and the re-armed loop restarts from rest
 task automatic test_windup_hold();
   axis_setup_t setups[NUM_AXES];
   logic [31:0] count;
@@ -493,11 +560,8 @@ task automatic test_windup_hold();
   real u_d;
   real u_q;
   real volts;
-  real expect_d;
-  real expect_q;
   real d;
   real q;
-  int hold_jobs;
   foreach (setups[i]) setups[i] = default_setup();
   setups[0].kp = 2.0;
   setups[0].ki = 0.02;
@@ -528,51 +592,16 @@ task automatic test_windup_hold();
   check(q / CURRENT_BASE < 0.02, "current did not decay while tripped");
   stop_monitor();
 
-  // re-arm: the first job without hold is the init job at the old voltage
+  // re-arm: the first job without hold starts from rest and the loop settles
   u_driver.set_fault(0, 1'b0);
   wait_cycles(10);
   bus_read(status_addr(0, ST_DP_FIRST + 7), count);
   bus_write(axis_addr(0, AX_CMD), 32'h1 << AX_CMD_REARM);
-  hold_jobs = 0;
-  do begin
-    read_next_job(count, 10000, count, words);
-    if (words[6][3]) hold_jobs++;
-  end while (words[6][3] && hold_jobs < 4);
-  volts = sid_ref_pkg::wide_value(words[5]);
-  expect_d = u_d / volts;
-  expect_q = u_q / volts;
-  note($sformatf(
-       "first job after the re-arm: vd %.5f vq %.5f flags %02h, expected %.5f %.5f",
-       from_q15(
-           words[2][15:0]
-       ),
-       from_q15(
-           words[3][15:0]
-       ),
-       words[6][5:0],
-       expect_d,
-       expect_q
-       ));
-  check(!words[6][3] && words[6][2], $sformatf(
-        "first job after the re-arm has flags %02h", words[6][5:0]));
-  check(!words[6][0], "first job after the re-arm is on the voltage limit");
-  check(magnitude_of(from_q15(words[2][15:0]) - expect_d) * 32768.0 <= 4.0 && magnitude_of(
-        from_q15(words[3][15:0]) - expect_q) * 32768.0 <= 4.0, $sformatf(
-        "first job after the re-arm: vd %.5f vq %.5f, applied before the trip %.5f %.5f",
-        from_q15(
-            words[2][15:0]
-        ),
-        from_q15(
-            words[3][15:0]
-        ),
-        expect_d,
-        expect_q
-        ));
-  wait_running(0, 20000);
-  wait_cycles(40000);
+  settle_after_release(0.0, 0.1, setups[0].kp, setups[0].vlimit, count, "after the re-arm");
+  wait_cycles(20000);
   plant_currents(0, d, q);
   note($sformatf("iq %.4f after the re-arm", q / CURRENT_BASE));
-  check(q / CURRENT_BASE < 0.1 + 0.0125 + 0.02, "current overshoots after the re-arm");
+  check(q / CURRENT_BASE < 0.1 + PI_SETTLE_BAND, "current overshoots after the re-arm");
 endtask
 
 // a latched low-side short outlasts disable and park, and a scope-all trip shorts a parked axis

@@ -8,5 +8,6 @@ dv/bfm/sid_enc_model.sv
 dv/bfm/sid_gate_driver_model.sv
 dv/bfm/sid_plant.sv
 dv/bfm/sid_sdm_mod_bfm.sv
+dv/bfm/sid_loop_monitor.sv
 dv/model/sid_ref_pkg.sv
 dv/top/tb_top.sv

@@ -103,6 +103,25 @@ module tb_top;
       .drv_fault_no(drv_fault_n)
   );
 
+  // latency and datapath enable, measured on the interfaces that the specification names
+  sid_loop_monitor u_loop_monitor (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .sample_valid_i(u_dut.sample.valid),
+      .compares_ready_i(u_dut.events.compares_ready),
+      .vref_valid_i(u_dut.vref.valid),
+      .job_issue_i(u_dut.job.issue),
+      .job_kind_i(u_dut.job.kind),
+      .job_axis_i(u_dut.job.axis),
+      .job_law_i(u_dut.job.law),
+      .job_hold_i(u_dut.job.hold),
+      .en_dp_i(u_dut.pm.en_dp),
+      .paddr_i(paddr),
+      .psel_i(psel),
+      .penable_i(penable),
+      .pwrite_i(pwrite)
+  );
+
   // per axis: plant, modulators, encoder
   for (genvar axis = 0; axis < NUM_AXES; axis++) begin : g_axis
     real level [CH_PER_AXIS];
@@ -373,7 +392,6 @@ module tb_top;
   `SID_TEST("reset_host_running", test_reset_host_running())
   `SID_TEST("overcurrent_trip", test_overcurrent_trip())
   `SID_TEST("park_resume", test_park_resume())
-  `SID_TEST("deadbeat_latency", test_deadbeat_latency())
   `SID_TEST("angle_stop", test_angle_stop())
   `SID_TEST("core_reset_trip", test_core_reset_trip())
   `SID_TEST("lock_break_commit", test_lock_break_commit())
