@@ -22,7 +22,7 @@ and F1 from a formal proof. A row whose test has not landed says so. Tests are n
      - high
      - The target load is a 200 kHz carrier sampled once per period, jobs 500 cycles apart. Coincident
        events remain legal and their latency is reported.
-     - ``top_four_axis`` measures the latency of every job with four axes staggered a quarter period (PI; the deadbeat figure waits for the deadbeat program, ``top_deadbeat_latency`` is a known failure)
+     - ``top_deadbeat_latency`` measures, from the sample and compare-write interfaces, the latency of every job with four deadbeat axes at 200 kHz staggered a quarter period, and the datapath enable; ``top_four_axis`` does the same under PI
 
    * - R2
      - A sinc3 window ending at the sample event gives a current 1.5 OSR modulator periods old, and a
@@ -30,7 +30,7 @@ and F1 from a formal proof. A row whose test has not landed says so. Tests are n
      - high
      - The sample event is placed a programmed delay after the carrier point, centring the window on
        the vertex, and the Park angle is the vertex angle.
-     - ``pwm`` (event delay after each carrier point), ``sdm_*`` (forced decimation at the first sample after the event), ``angle`` (vertex angle extrapolated back by the delay); the deadbeat two-sample step is not built yet
+     - ``pwm`` (event delay after each carrier point), ``sdm_*`` (forced decimation at the first sample after the event), ``angle`` (vertex angle extrapolated back by the delay), ``top_deadbeat_step`` (a matched deadbeat step within 2% in two samples) yet
 
    * - R3
      - A program that reads the CORDIC mid-job can receive another axis's sine and cosine.
@@ -64,7 +64,7 @@ and F1 from a formal proof. A row whose test has not landed says so. Tests are n
      - high
      - Exponents on parameters, a wide multiply on 32-bit operands, and a residual-angle correction in
        the CORDIC.
-     - ``dp`` (10,000 random PI jobs within 2 LSB, wide multiply), ``cordic`` (at least 24 correct bits over the full circle)
+     - ``dp`` (10,000 random PI jobs within 2 LSB, wide multiply), ``dp_deadbeat`` (10,000 random deadbeat jobs with gains Ld/Ts and Lq/Ts from 17 to 170 within 2 LSB), ``dp_prepare`` (derived coefficients against double precision), ``cordic`` (at least 24 correct bits over the full circle)
 
    * - R8
      - A one-stage adder-limiter takes about 2.7 ns at the slow corner.
@@ -82,7 +82,7 @@ and F1 from a formal proof. A row whose test has not landed says so. Tests are n
      - A change from hysteresis to PI preloads the integrators with a stale voltage.
      - medium
      - On-times are measured in hysteresis mode and turned into the applied voltage.
-     - not landed: the hysteresis path and the hysteresis-reference program are not built
+     - ``top_hyst_to_pi`` and ``top_hyst_to_deadbeat`` (the first PI or deadbeat voltage continues from the voltage applied under hysteresis, rebuilt from the gates), ``dp_hyst_ref`` (applied voltage from the on-times against the model)
 
    * - R11
      - Minimum-pulse suppression before dead time lets a too-short gate pulse through.
