@@ -100,6 +100,11 @@ Block ports
 Asynchronous inputs pass a two-flop synchronizer, so they are seen two cycles after they settle.
 Legs are numbered a, b, c as k = 0, 1, 2.
 
+Inside ``sid_foc_top`` the units are joined by one instance of each interface, which a testbench may
+observe by its hierarchical name: ``cfg`` (``sid_cfg_if``), ``sample``, ``comp``, ``events``,
+``angle``, ``job``, ``vref``, ``sw`` (``sid_switch_if``), ``gate``, ``trip``, ``fault``, ``rec``
+(``sid_record_if``), ``pm`` and ``cap_bus``.
+
 Clocks, resets and power domains
 ================================
 
