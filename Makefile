@@ -28,7 +28,7 @@ lint-slang:
 	@grep -q 'Build succeeded: 0 errors, 0 warnings' $(BUILD)/lint_slang.log
 
 test:
-	python3 dv/run_tests.py --seed $(SEED) --jobs $(JOBS) --build $(BUILD)/test
+	python3 dv/run_tests.py --seed $(SEED) --jobs $(JOBS) --build $(BUILD)/test $(if $(ONLY),--only $(ONLY))
 
 elab:
 	@mkdir -p $(BUILD)
