@@ -955,7 +955,7 @@ Ports
      - ``sample_event`` and ``job_event`` per axis
    * - ``angle``
      - ``sid_angle_if.angle``
-     - requests to the CORDIC; ``theta`` and ``omega`` per axis
+     - requests to the CORDIC; ``omega`` per axis
    * - ``fault``
      - ``sid_fault_if.angle``
      - ``encoder`` trip cause per axis, a level
@@ -1036,7 +1036,7 @@ edge. The live electrical angle is::
    theta = floor(A / 2^8) + OFFSET   (mod 2^32)
 
 with A = E40 + D after a forward count and A = E40 + EINC40 - D after a reverse count (mod 2^40).
-``angle.theta[n]`` and STATUS word THETA follow the position three cycles later, so a change on the
+STATUS word THETA follows the position three cycles later, so a change on the
 pins reaches theta at the (GLITCH + 7)th rising edge, counting the edge that first samples it as the
 first. L = GLITCH + 7 is this latency in cycles.
 
@@ -1239,7 +1239,7 @@ Status words
    * - 18 ENC_THETA
      - 31:0
      - THETA
-     - live electrical angle, as ``angle.theta[n]``
+     - live electrical angle
    * - 19 ENC_OMEGA
      - 31:0
      - OMEGA

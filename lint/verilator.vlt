@@ -18,9 +18,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/sid_switch_if.sv" -match "*'ontim
 // checker reads the enable
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/sid_pm_if.sv" -match "*'en_cap'*"
 
-// the live angle is an output of the angle unit that its unit test checks; no other unit reads it
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/sid_angle_if.sv" -match "*'theta'*"
-
 // load points and the running flag are outputs of the modulator that its unit test checks;
 // no other unit reads them yet
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/sid_event_if.sv" -match "*'load_point'*"

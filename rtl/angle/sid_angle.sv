@@ -117,7 +117,6 @@ module sid_angle
     assign advance[n] = cfg.cfg[n][ENC_ADVANCE][CYCLES_W-1:0];
     assign latency[n] = LATENCY_W'(cfg.cfg[n][ENC_FILTER][GLITCH_W-1:0]) +
         LATENCY_W'(unsigned'(PIN_LATENCY));
-    assign angle.theta[n] = theta[n];
     assign angle.omega[n] = omega[n];
   end
 

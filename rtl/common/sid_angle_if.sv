@@ -16,10 +16,9 @@ interface sid_angle_if;
   sid_trig_t res_cos;
 
   sid_omega_t omega[NUM_AXES];
-  sid_angle_t theta[NUM_AXES];
 
   modport angle(
-      output req_valid, req_axis, req_pair, req_tag, req_angle, omega, theta,
+      output req_valid, req_axis, req_pair, req_tag, req_angle, omega,
       input req_ready
   );
   modport cordic(

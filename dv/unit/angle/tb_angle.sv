@@ -193,7 +193,7 @@ module tb_angle;
       if (check_theta[n]) begin
         real error;
         real limit;
-        error = angle_error(n, angle.theta[n],
+        error = angle_error(n, cfg.enc_status[n][ST_THETA],
                             true_angle(n, place_history[n][(step-1-7-glitch[n])%HISTORY]));
         if (error < 0) error = -error;
         if (error > theta_error_max) theta_error_max = error;
@@ -203,7 +203,7 @@ module tb_angle;
                "axis %0d cycle %0d: theta 0x%08h is %0.3f counts from the model",
                n,
                step,
-               angle.theta[n],
+               cfg.enc_status[n][ST_THETA],
                error
                ));
       end
@@ -359,7 +359,7 @@ module tb_angle;
       for (int n = 0; n < NUM_AXES; n++) begin
         longint theta;
         longint omega;
-        theta = longint'(angle.theta[n]);
+        theta = longint'(cfg.enc_status[n][ST_THETA]);
         omega = longint'(angle.omega[n]);
         if (events.sample_event[n]) begin
           vertex_expected[n] = project(
@@ -749,7 +749,7 @@ module tb_angle;
     for (int count = 0; count < timeout + 100; count++) begin
       longint advance;
       wait_cycles(1);
-      advance = modulo(longint'(angle.theta[n]) - edge_angle, 64'h1_0000_0000);
+      advance = modulo(longint'(cfg.enc_status[n][ST_THETA]) - edge_angle, 64'h1_0000_0000);
       if (advance > 64'h8000_0000) advance -= 64'h1_0000_0000;
       if (advance > longint'(einc >> 24) + 4 || advance < -4)
         fail($sformatf("theta ran %0d past the last edge, one count is %0d", advance, einc >> 24));
