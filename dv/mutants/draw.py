@@ -55,12 +55,24 @@ def candidate(text, kind):
     return None
 
 
+def added_lines(commit, name):
+    diff = subprocess.run(["git", "diff", "-U0", commit, "--", name], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        start, count = int(match.group(1)), int(match.group(2) or 1)
+        numbers.update(range(start, start + count))
+    return numbers
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("unit")
     parser.add_argument("test")
     parser.add_argument("--control", type=int, required=True)
     parser.add_argument("--data", type=int, required=True)
+    parser.add_argument("--since", default="",
+                        help="draw only from lines added or changed after this commit")
     parser.add_argument("files", nargs="+")
     options = parser.parse_args()
 
@@ -77,8 +89,10 @@ def main():
     lines = []
     for name in options.files:
         text = (ROOT / name).read_text().splitlines()
+        wanted_lines = added_lines(options.since, name) if options.since else None
         for number, line in enumerate(text, start=1):
-            lines.append(f"{name}\t{number}\t{line}")
+            if wanted_lines is None or number in wanted_lines:
+                lines.append(f"{name}\t{number}\t{line}")
     shuffled = subprocess.run(["shuf"], input="\n".join(lines), capture_output=True, text=True,
                               check=True).stdout.splitlines()
 
