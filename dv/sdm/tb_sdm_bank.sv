@@ -163,6 +163,20 @@ module tb_sdm_bank;
     $display("%0t cycle %0d: check failed: %s", $time, cycle, text);
   endtask
 
+  // last valid of each kind, and no valid in the cycle after a stopped cycle
+  longint sample_valid_cycle[NUM_AXES] = '{default: -1};
+  longint comp_valid_cycle[NUM_AXES] = '{default: -1};
+  logic [NUM_AXES-1:0] stopped_before = '1;
+  always @(negedge clk_i) begin
+    for (int a = 0; a < NUM_AXES; a++) begin
+      if (sample_if.valid[a] === 1'b1) sample_valid_cycle[a] = cycle;
+      if (comp_if.valid[a] === 1'b1) comp_valid_cycle[a] = cycle;
+      if (stopped_before[a] && (sample_if.valid[a] === 1'b1 || comp_if.valid[a] === 1'b1))
+        fail($sformatf("axis %0d: valid in the cycle after a stop", a));
+      stopped_before[a] = !(cfg_if.axis_enable[a] === 1'b1 && pm_if.en_axis[a] === 1'b1);
+    end
+  end
+
   // configuration access, effective from the next cycle like a host write
   task automatic write_cfg(input int axis, input int word, input sid_word_t value);
     @(posedge clk_i);

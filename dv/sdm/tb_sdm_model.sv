@@ -77,6 +77,9 @@ module tb_sdm_model
   int lfilter_comp_checked = 0;
   int comp_valid_count[NUM_AXES];
   int lock_loss_count[NUM_AXES];
+  // outputs dropped by a stop in the cycle before their valid
+  int dropped_sample_last[NUM_AXES];
+  int dropped_comp_last[NUM_AXES];
   int gap_count = 0;
   int zero_window_data = 0;
   int zero_window_value = 0;
@@ -950,6 +953,10 @@ module tb_sdm_model
         started[a]  = 0;
         loss_run[a] = 0;
         locked[a]   = 0;
+        if (sample_due[a] == cycle + 1) dropped_sample_last[a]++;
+        if (comp_due[a] == cycle + 1) dropped_comp_last[a]++;
+        sample_due[a] = -1;
+        comp_due[a] = -1;
       end else if (tick) begin
         int order_before = cmp_order[a];
         int osr_before = cmp_osr[a];
@@ -1111,6 +1118,8 @@ module tb_sdm_model
       unsettled_count[a] = 0;
       comp_valid_count[a] = 0;
       lock_loss_count[a] = 0;
+      dropped_sample_last[a] = 0;
+      dropped_comp_last[a] = 0;
       ret_s1[a] = 0;
       ret_s2[a] = 0;
       ret_s3[a] = 0;

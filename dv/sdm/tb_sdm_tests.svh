@@ -439,6 +439,49 @@ task automatic test_park();
   expect_no_loss(1);
 endtask
 
+// the run falls in stop_cycle: an enable write acts in the next cycle, a park one cycle later
+task automatic stop_axis(input int axis, input bit by_park, input longint stop_cycle);
+  longint last = stop_cycle - (by_park ? 2 : 1);
+  do @(negedge clk_i); while (cycle < last);
+  if (cycle != last) fail($sformatf("stop of axis %0d set after cycle %0d", axis, last));
+  @(posedge clk_i);
+  if (by_park) park_mask[axis] <= 1'b1;
+  else cfg_if.axis_enable[axis] <= 1'b0;
+  wait_cycles(40);
+  @(posedge clk_i);
+  if (by_park) park_mask[axis] <= 1'b0;
+  else cfg_if.axis_enable[axis] <= 1'b1;
+endtask
+
+// stops placed from the last cycle of a decimation in flight backwards, by disable and by park
+task automatic test_stop_in_flight();
+  int osr[NUM_AXES] = '{64, 64, 64, 64};
+  int period[NUM_AXES] = '{1024, 1024, 1024, 1024};
+  int comp_interval = 16 * 16;
+  start_all(16, osr, period, 2, 16, 6);
+  wait_valids(2, 4);
+  for (int by_park = 0; by_park < 2; by_park++) begin
+    for (int k = 0; k < 4; k++) begin
+      longint seen = sample_valid_cycle[2];
+      do @(negedge clk_i); while (sample_valid_cycle[2] == seen);
+      stop_axis(2, by_park[0], sample_valid_cycle[2] + period[2] - 1 - k);
+      wait_valids(2, 2);
+      seen = comp_valid_cycle[2];
+      do @(negedge clk_i); while (comp_valid_cycle[2] == seen);
+      stop_axis(2, by_park[0], comp_valid_cycle[2] + comp_interval - 1 - k);
+      wait_valids(2, 2);
+    end
+  end
+  if (u_model.dropped_sample_last[2] < 2)
+    fail($sformatf("%0d stops in the last cycle of a sample decimation, at least 2 planned",
+                   u_model.dropped_sample_last[2]));
+  if (u_model.dropped_comp_last[2] < 2)
+    fail($sformatf("%0d stops in the last cycle of a comparator decimation, at least 2 planned",
+                   u_model.dropped_comp_last[2]));
+  expect_no_loss(2);
+  expect_no_loss(1);
+endtask
+
 task automatic test_ch_toggle();
   int osr[NUM_AXES] = '{32, 32, 32, 32};
   int period[NUM_AXES] = '{1280, 1280, 1280, 1280};
@@ -509,6 +552,30 @@ task automatic test_reset_mid();
   rst_ni <= 1'b1;
   cfg_if.cfg[1][0] <= 32'h0802_0032;
   wait_valids(1, 8);
+endtask
+
+// one-cycle core resets while the pins are high, the host clearing the axis enables as it does
+task automatic test_reset_short();
+  int osr[NUM_AXES] = '{50, 50, 50, 50};
+  int period[NUM_AXES] = '{2000, 2000, 2000, 2000};
+  start_all(20, osr, period, 3, 16, 6);
+  wait_valids(0, 4);
+  for (int k = 0; k < 4; k++) begin
+    // the reset cycle falls k cycles into a high pulse of channel 0
+    do @(negedge clk_i); while (sd_clk_o[0] !== 1'b1);
+    wait_cycles(k);
+    rst_ni <= 1'b0;
+    cfg_if.axis_enable <= '0;
+    @(posedge clk_i);
+    rst_ni <= 1'b1;
+    @(negedge clk_i);
+    if (sd_clk_o !== '0) fail($sformatf("pins %04h in the cycle after a reset", sd_clk_o));
+    wait_cycles(100 + 37 * k);
+    for (int a = 0; a < NUM_AXES; a++) set_axis(a, 1'b1);
+    wait_valids(0, 4);
+    if (sample_if.settled[0] !== 4'hF)
+      fail($sformatf("axis 0 unsettled after reset %0d (%b)", k, sample_if.settled[0]));
+  end
 endtask
 
 task automatic test_events_meet();
@@ -678,10 +745,12 @@ task automatic run_test(input string name);
     "clk_missing": test_clk_missing();
     "ch_toggle": test_ch_toggle();
     "reset_mid": test_reset_mid();
+    "reset_short": test_reset_short();
     "random_init": test_osr_min();
     "events_meet": test_events_meet();
     "clamp": test_clamp();
     "park": test_park();
+    "stop_in_flight": test_stop_in_flight();
     "random_mix": test_random_mix();
     default: fail({"unknown test ", name});
   endcase

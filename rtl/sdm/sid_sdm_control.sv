@@ -390,8 +390,9 @@ module sid_sdm_control
       data_fresh_q <= '0;
       comp_fresh_q <= '0;
     end else begin
-      sample_valid_q <= write_o;
-      comp_valid_q   <= comp_comb3_o && comp_valid_dec_q;
+      // the pipeline is flushed at the end of a stop cycle, too late for its last stage
+      sample_valid_q <= write_o && run_i;
+      comp_valid_q   <= comp_comb3_o && comp_valid_dec_q && run_i;
       for (int c = 0; c < CH_PER_AXIS; c++) begin
         if (!active_i[c]) begin
           settled_q[c] <= 1'b0;
