@@ -70,8 +70,9 @@ module sid_sdm_checker
     // full pulses only
     a_pin_rise :
     assert property ($rose(sd_clk_i[c]) |-> count_i == RISE_COUNT);
+    // a reset of one cycle ends a pulse early, and the fall shows in the cycle after it
     a_pin_fall :
-    assert property ($fell(sd_clk_i[c]) |-> count_i == (div_i >> 1) + 1'b1);
+    assert property ($past(rst_ni) && $fell(sd_clk_i[c]) |-> count_i == (div_i >> 1) + 1'b1);
 
     // disabled pin stays low
     a_pin_disabled :
