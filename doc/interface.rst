@@ -55,15 +55,15 @@ Block ports
    * - ``prdata_o``
      - out
      - 32
-     - APB4 read data, zero outside a successful read
+     - APB4 read data, registered, zero outside the last cycle of a successful read
    * - ``pready_o``
      - out
      - 1
-     - APB4 ready, low while ``presetn_i`` is asserted and while a capture window read waits
+     - APB4 ready, registered, high only in the last cycle of a transfer
    * - ``pslverr_o``
      - out
      - 1
-     - APB4 error
+     - APB4 error, registered, high only in the last cycle of a refused transfer
    * - ``sd_clk_o``
      - out
      - 16
@@ -121,6 +121,9 @@ what it does to a unit's state in the unit's section. After a core reset every a
 has a reset cause latched in protection, so no gate turns on until software has enabled the axis,
 committed a parameter set and re-armed it.
 
+The host's response leaves from registers: ``prdata_o``, ``pready_o`` and ``pslverr_o`` are flop
+outputs, and no combinational path runs from an input port to an output port.
+
 Number formats
 ==============
 
@@ -139,42 +142,95 @@ Live status comes from the units and is read through the same map.
 APB transfers
 -------------
 
-Register accesses complete with no wait state: PREADY is high in the first access-phase cycle. Read data
-is captured in the setup cycle (PSEL high, PENABLE low), so a read returns the register value of that
-cycle, also in back-to-back transfers where PSEL stays high. Reads of the capture window are the
-exception: they wait for the capture memory with PREADY low for one or two cycles (see the capture
-buffer). A write takes effect at the clock edge that ends the access phase. PPROT is accepted
-and ignored. PSTRB selects the bytes written to a read-write register; bytes whose strobe is low keep
-their value, and a write with PSTRB zero changes nothing but completes normally. For write-one-to-clear
-and command registers only the strobed bytes act.
+The host takes a transfer in one cycle, its decision cycle, and answers in the next cycle from
+registers loaded at the end of the decision cycle. PREADY is high in exactly that answer cycle, which
+ends the transfer, and PSLVERR and PRDATA are valid with it and zero in every other cycle. A write
+takes effect at the clock edge that ends its decision cycle.
+
+For a register access the decision cycle is the setup cycle (PSEL high, PENABLE low), so the transfer
+completes with no wait state: PREADY is high in the first access-phase cycle. The decode, the refusal
+checks below and the read data are taken in the setup cycle. A read therefore returns the register
+value of its setup cycle, also in back-to-back transfers where PSEL stays high, and a read whose setup
+cycle follows a write sees the new value.
+
+A read of the capture window is checked in its setup cycle like a register access. It is then
+requested from the capture buffer in the first cycle r, from the setup cycle on, in which the capture
+buffer is not busy (``cap_bus.busy`` low) and neither reset is asserted. The capture buffer is busy at
+a setup cycle only while it still answers a read dropped by a host reset, so r is normally the setup
+cycle. The decision cycle is the cycle in which the capture buffer answers: PREADY is low up to r+2
+and high in r+3, or high in r+4 when a record was taken in cycle r (see the capture buffer).
+
+PPROT is accepted and ignored. PSTRB selects the bytes written to a read-write register; bytes whose
+strobe is low keep their value, and a write with PSTRB zero changes nothing but completes normally.
+For write-one-to-clear and command registers only the strobed bytes act.
 
 A transfer answers PSLVERR in these cases, and then a write changes nothing and a read returns zero:
 
 * the address is not mapped, or PADDR[1:0] is not zero;
 * a write to a read-only register or block;
-* a write to a shadow parameter word of an axis whose commit is pending;
-* an access that needs the core (marked *core* below) while ``rst_ni`` is asserted in the access-phase
-  cycle;
-* a read of the capture window that the capture buffer refuses (see the capture buffer).
+* a write to a shadow parameter word of an axis whose commit is pending in the setup cycle;
+* an access that needs the core (marked *core* below) while ``rst_ni`` is asserted in the setup cycle;
+* a read of the capture window that the capture buffer refuses, or during which the core is reset
+  (see Resets).
 
-Reserved bits of every register read as zero and ignore writes.
+Every check but the last is made in the setup cycle, so these transfers complete with no wait state,
+window reads included. Reserved bits of every register read as zero and ignore writes.
 
 Resets
 ------
 
 ``presetn_i`` resets the host alone: every register below returns to its reset value, every pending
 commit is dropped and the interrupt state is cleared. The axis enables go low, so every axis goes to
-all-off through the normal path. While ``presetn_i`` is asserted PREADY is held low, so a transfer that
-is in its access phase then completes only after the reset has ended, against the reset values.
+all-off through the normal path. ``rst_ni`` resets the core. It clears every ``AX_CTRL.ENABLE`` bit
+and every pending commit, so an axis drives no gate after a core reset until software enables it and
+re-arms it. Protection leaves a core reset with its reset cause latched on every axis, so
+AX_IRQ_STATUS.TRIP of every axis reads 1 after a core reset. The active parameter set is a host
+register and is kept, so a new commit is not needed for the PI law. Other host registers keep their
+values across a core reset.
 
-``rst_ni`` resets the core. While it is asserted, accesses marked *core* answer PSLVERR and all other
-accesses complete normally. A capture window read that is waiting when ``rst_ni`` falls completes in
-that cycle with PSLVERR. A core reset also clears every ``AX_CTRL.ENABLE`` bit and every pending
-commit, so an axis drives no gate after a core reset until software enables it and re-arms it
-(protection leaves core reset with a reset cause latched on every axis). The active parameter set is a
-host register and is kept, so a new commit is not needed for the PI law. Other host
-registers keep their values across a core reset. Because protection leaves a core reset with its reset
-cause latched on every axis, AX_IRQ_STATUS.TRIP of every axis reads 1 after a core reset.
+A transfer sees a reset only in the cycles named below, counted from its setup cycle t. A reset that
+ends before the setup cycle, or is asserted only after the answer cycle, does not touch it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - reset asserted in
+     - outcome of the transfer
+   * - the setup cycle, ``rst_ni``
+     - an access marked *core* answers PSLVERR in t+1 and writes nothing, and a window read is not
+       requested from the capture buffer; any other access completes normally
+   * - the answer cycle t+1 of a register access, ``rst_ni``
+     - none: a read returns the value of the setup cycle, and a write has taken effect at the end of
+       the setup cycle. The core reset then acts as after any write: it clears AX_CTRL.ENABLE and
+       AX_CMD.COMMIT, and the pulses of AX_CMD.REARM, GLB_CMD and CAP_CTRL.ARM, which fall in t+1,
+       are lost
+   * - a cycle from t+1 to the capture buffer's answer of a window read, ``rst_ni``
+     - the first such cycle becomes the decision cycle: the read completes in the next cycle with
+       PSLVERR and PRDATA zero
+   * - the setup cycle, ``presetn_i``
+     - the transfer is not taken in its setup cycle and PREADY stays low. The decision cycle is the
+       first access-phase cycle with ``presetn_i`` deasserted, so a register access completes one
+       cycle after the reset ends, against the values of that cycle: host registers read their reset
+       values and *core* words the live state of their unit, which a host reset does not touch. A
+       window read is requested from that cycle on, as above
+   * - the answer cycle, ``presetn_i``
+     - none: the transfer completes with the response of its decision cycle. A write has taken effect
+       and the host reset then clears it like every other host register
+   * - a cycle from t+1 to the capture buffer's answer of a window read, ``presetn_i``
+     - the read is dropped and PREADY stays low. The capture buffer still answers it and the host
+       ignores that answer. A transfer still held in its access phase is taken again in the first
+       cycle with ``presetn_i`` deasserted and requested as above; a new transfer is taken in its
+       setup cycle as usual. Either is requested only once the dropped read has been answered
+
+PREADY is low in every cycle that follows a cycle with ``presetn_i`` asserted, so a transfer never
+ends in the cycle after a host reset cycle. ``rst_ni`` has no effect on PREADY of a register access.
+
+A transfer whose setup cycle is the first cycle after a reset sees the state left by the reset. After
+a core reset every *core* word reads the reset state of its unit and CAP_STATUS reads zero, an ARM
+write is taken, and a window read answers PSLVERR after its normal wait, because no slot has been
+written since an ARM. After a host reset the host registers read their reset values. A transfer
+whose setup cycle is the last cycle of a core reset answers PSLVERR for a *core* access, although
+its answer cycle is outside the reset.
 
 Global registers
 ----------------
@@ -328,7 +384,7 @@ In the cycle after the scheduler's apply, every active word takes the shadow val
 The active set therefore changes atomically, and a shadow write while the commit is pending is refused
 with PSLVERR, so the copied set is exactly the one committed. The shadow words also go to the datapath
 (``cfg.prm_shadow``), whose preparation program reads them while the commit is pending. A commit write while a commit is already
-pending changes nothing. A commit write that completes in the same cycle as the copy leaves a new
+pending changes nothing. A commit write whose setup cycle is the cycle of the copy leaves a new
 commit pending, of the same shadow set.
 
 The scheduler's apply sets AX_IRQ_STATUS.APPLIED.
@@ -338,8 +394,8 @@ Interrupts
 
 Each axis has an interrupt line ``irq_o[n]``, high while any bit of AX_IRQ_STATUS is set with its
 enable bit; ``irq_o[4]`` does the same for GLB_IRQ_STATUS and GLB_IRQ_ENABLE. A status bit is set by
-its event and cleared by writing 1 to it. When an event and a clearing write meet in one cycle, the
-bit stays set. The lines are registered (one cycle after the status bit).
+its event and cleared by writing 1 to it. When an event meets a clearing write in the write's setup
+cycle, the bit stays set. The lines are registered (one cycle after the status bit).
 
 Requests that meet
 ------------------
@@ -350,7 +406,8 @@ Requests that meet
    * - requests
      - outcome
    * - shadow write and the apply of its axis's commit
-     - the write answers PSLVERR while the commit is pending, including the cycle of the copy
+     - the write answers PSLVERR when the commit is pending in its setup cycle, including the cycle of
+       the copy
    * - commit write and the copy of an earlier commit
      - the copy happens and the new commit stays pending
    * - interrupt event and write-one-to-clear of the same bit
@@ -358,11 +415,13 @@ Requests that meet
    * - re-arm and a new trip
      - see protection
    * - core reset and a commit or enable write
-     - the core reset wins: the enable and the commit are cleared
+     - the core reset wins: the enable and the commit are cleared, also when the reset falls in the
+       answer cycle of the write
    * - capture window read and a record write
      - the record is written first and the read waits one cycle, see the capture buffer
    * - capture window read and core reset
-     - the read completes with PSLVERR in the first cycle with ``rst_ni`` low
+     - the read completes with PSLVERR in the cycle after the first cycle with ``rst_ni`` low, counted
+       from its setup cycle to the capture buffer's answer
 
 Sigma-delta demodulator bank
 ============================
@@ -3748,28 +3807,32 @@ The window addresses the ring by slot, not by age, and is read-only:
    * - 0x2000 + 16 s + 4 k, s = 0..255, k = 0..3
      - record bits [32k+31:32k] of slot s
 
-A write to the window, or an address with PADDR[1:0] not zero, answers PSLVERR at once. Software finds
+A write to the window, or an address with PADDR[1:0] not zero, answers PSLVERR with no wait state. Software finds
 the oldest record, the trigger position and the newest record from CAP_STATUS as above.
 
 A window read may be made in any state. While the ring runs, the slot can be overwritten by later
-records, and a read returns the slot as it was at its memory read. The host issues the read in the
-setup cycle of the transfer. The memory is read in the next cycle unless a record is written then, in
-which case the read takes the cycle after it. Because records are at least two cycles apart, a read
-waits for at most one record write, and a record that arrives while the host reads is always written in
-the cycle after it, neither dropped nor delayed. The answer comes in the cycle after the memory read, so
-with the setup cycle at t the transfer has PREADY low in t+1 and high in t+2, or low in t+1 and t+2 and
-high in t+3 when a record was taken in cycle t. A read sees every record written before its memory
-read, so a read that waits for the write of its own slot returns the new record.
+records, and a read returns the slot as it was at its memory read. The host requests the read on
+``cap_bus`` in cycle r, the setup cycle of the transfer unless the buffer is still busy with a read
+dropped by a host reset. The memory is read in r+1 unless a record is written then, in which case the
+read takes the cycle after it. Because records are at least two cycles apart, a read waits for at
+most one record write, and a record that arrives while the host reads is always written in the cycle
+after it, neither dropped nor delayed. The capture buffer answers (``done``) in the cycle after the
+memory read, and the host registers the answer and ends the transfer in the next cycle. The transfer
+therefore has PREADY low up to r+2 and high in r+3, or high in r+4 when a record was taken in cycle r.
+A read sees every record written before its memory read, so a read that waits for the write of its
+own slot returns the new record.
 
 The read answers PSLVERR, with PRDATA zero, when at its memory read the slot holds no record written
 since the last ARM (the slot is not below WPTR and WRAPPED is clear), or when ``parked`` is high in the
 cycle before it. A refused read does not access the memory. After a core reset and until records are
 written after an ARM, every window read is refused.
 
-If ``rst_ni`` is low in the setup cycle, the host issues the read in the first access-phase cycle with
-``rst_ni`` high. If ``presetn_i`` falls while a read is pending, the capture buffer still answers it, the
-host drops the answer, and the transfer, which is still in its access phase after the reset, is served
-again once the earlier read is done.
+If ``rst_ni`` is asserted in the setup cycle, the read is not requested and the transfer answers
+PSLVERR at once. A core reset while the read waits drops it in the capture buffer, and the host ends
+the transfer with PSLVERR in the next cycle. If ``presetn_i`` is asserted while the read waits, the
+capture buffer still answers the dropped read and the host ignores that answer. The next window read,
+whether the same transfer held in its access phase or a new one, is requested in the first cycle
+after the reset in which ``busy`` is low.
 
 Status
 ------
@@ -3810,10 +3873,11 @@ Reset
 -----
 
 A core reset returns the ring to IDLE with every CAP_STATUS field zero, drops a record not yet written
-and a pending window read (the host then ends the transfer with PSLVERR), and clears the trip history of
+and a pending window read (the host then ends the transfer with PSLVERR in the next cycle), and clears the trip history of
 the fault trigger. The memory keeps its contents, but no slot is readable until it is written after a
-new ARM. CAP_CTRL is a host register and keeps FAULT_TRIGGER and POST_COUNT. In the first cycle after a
-core reset CAP_STATUS reads zero, a window read answers PSLVERR, and an ARM write is taken.
+new ARM. CAP_CTRL is a host register and keeps FAULT_TRIGGER and POST_COUNT. A transfer whose setup cycle is
+the first cycle after a core reset reads CAP_STATUS as zero, has its window read refused with
+PSLVERR, and has its ARM write taken.
 
 A host reset alone does not reach the capture buffer: the state, the pointers and the ring are kept, and
 a capture in progress continues. The host's reset clears CAP_CTRL, so a later trigger freezes the ring

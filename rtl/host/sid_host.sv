@@ -51,20 +51,28 @@ module sid_host
   logic is_shadow;
   logic is_window;
   logic coef_word;
-  logic access;
-  logic error;
-  logic read_error;
-  logic unmapped_q;
-  logic refused_q;
-  logic [NUM_AXES-1:0] shadow_q;
-  logic core_q;
-  logic window_q;
   logic write_en;
 
+  // transfer taken in its decision cycle
+  logic held_q;
+  logic take;
+  logic take_error;
+  logic window_start;
+
   // capture window reads
+  logic window_pending_q;
   logic window_wait_q;
-  logic window_access;
-  logic window_complete;
+  logic window_request;
+  logic window_fail;
+  logic window_done;
+
+  // response, loaded at the end of the decision cycle
+  logic finish;
+  logic finish_error;
+  sid_word_t finish_data;
+  logic ready_q;
+  logic error_q;
+  sid_word_t rdata_q;
 
   // global registers
   logic park_q;
@@ -93,7 +101,6 @@ module sid_host
 
   // read path
   sid_word_t read_value;
-  sid_word_t rdata_q;
 
   assign region = region_e'(paddr_i[13:12]);
   assign axis = paddr_i[11:10];
@@ -186,68 +193,85 @@ module sid_host
     end
   end
 
-  // decode captured with the read data, so the response is a few gates after a register
+  // A transfer is taken in its setup cycle, or in its first access cycle after a host reset
+  // that covered the setup cycle. Register accesses are decided and written there.
+  assign take = psel_i && presetn_i && (!penable_i || !held_q);
+  assign take_error = !mapped
+                    || (pwrite_i && read_only)
+                    || (pwrite_i && is_shadow && ax_pending[axis])
+                    || (needs_core && !rst_ni);
+  assign write_en = take && pwrite_i && !take_error;
+  assign window_start = take && !pwrite_i && is_window && !take_error;
+
   always_ff @(posedge clk_i) begin
-    if (psel_i && (!penable_i || !presetn_i)) begin
-      unmapped_q <= !mapped;
-      refused_q  <= pwrite_i && read_only;
-      for (int axis_index = 0; axis_index < NUM_AXES; axis_index++) begin
-        shadow_q[axis_index] <= pwrite_i && is_shadow && axis == AXIS_W'(axis_index);
-      end
-      core_q   <= needs_core;
-      window_q <= !pwrite_i && is_window && mapped;
+    if (!presetn_i) begin
+      held_q <= 1'b0;
+    end else begin
+      held_q <= take || (held_q && psel_i && !(penable_i && ready_q));
     end
   end
 
-  // transfer outcome in the access phase
-  assign access = psel_i & penable_i & presetn_i;
+  // window read: requested while the capture buffer is free, answered with its done
+  assign window_request = presetn_i && psel_i && rst_ni && !cap_bus.busy
+                        && (take ? window_start : window_pending_q);
+  assign window_fail = !take && psel_i && (window_pending_q || window_wait_q) && !rst_ni;
+  assign window_done = !take && psel_i && window_wait_q && cap_bus.done && rst_ni;
 
-  // every term is registered in the setup cycle, so no address path reaches PRDATA or PSLVERR
-  assign read_error = unmapped_q
-                    || (core_q && !rst_ni)
-                    || (window_q && window_wait_q && cap_bus.done && cap_bus.error);
-  assign error = read_error || refused_q || |(shadow_q & ax_pending);
-  assign write_en = access & pwrite_i & !error;
-
-  // a window read waits for the capture buffer, which drops a pending read in core reset, so the
-  // read then completes at once with PSLVERR
-  assign window_access = access && window_q;
-  assign window_complete = !rst_ni || (window_wait_q && cap_bus.done);
-
-  assign pready_o = presetn_i && !(window_access && !window_complete);
-  assign pslverr_o = access && pready_o && error;
-
-  always_comb begin
-    prdata_o = '0;
-    if (access && pready_o && !pwrite_i && !read_error) begin
-      prdata_o = window_q ? cap_bus.rdata : rdata_q;
-    end
-  end
-
-  // window request, in the setup cycle or, after a reset, in the access phase
-  always_comb begin
-    cap_bus.read = 1'b0;
-    if (psel_i && presetn_i && rst_ni && !window_wait_q && !cap_bus.busy) begin
-      if (!penable_i) begin
-        cap_bus.read = !pwrite_i && is_window && mapped;
-      end else begin
-        cap_bus.read = window_q;
-      end
-    end
-  end
+  assign cap_bus.read = window_request;
 
   assign cap_bus.slot = paddr_i[4+:CAP_SLOT_W];
   assign cap_bus.word = paddr_i[2+:CAP_WORD_W];
 
+  // a host reset drops the read, whose answer then comes while busy is high and is ignored
   always_ff @(posedge clk_i) begin
-    if (!presetn_i || !rst_ni) begin
+    if (!presetn_i || !psel_i || !rst_ni) begin
+      window_pending_q <= 1'b0;
       window_wait_q <= 1'b0;
-    end else if (cap_bus.read) begin
+    end else if (take) begin
+      window_pending_q <= window_start && !window_request;
+      window_wait_q <= window_request;
+    end else if (window_request) begin
+      window_pending_q <= 1'b0;
       window_wait_q <= 1'b1;
     end else if (cap_bus.done) begin
       window_wait_q <= 1'b0;
     end
   end
+
+  // response
+  always_comb begin
+    finish = 1'b0;
+    finish_error = 1'b0;
+    finish_data = '0;
+    if (take) begin
+      finish = !window_start;
+      finish_error = take_error;
+      finish_data = (pwrite_i || take_error) ? '0 : read_value;
+    end else if (window_fail) begin
+      finish = 1'b1;
+      finish_error = 1'b1;
+    end else if (window_done) begin
+      finish = 1'b1;
+      finish_error = cap_bus.error;
+      finish_data = cap_bus.error ? '0 : cap_bus.rdata;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!presetn_i) begin
+      ready_q <= 1'b0;
+      error_q <= 1'b0;
+      rdata_q <= '0;
+    end else begin
+      ready_q <= finish;
+      error_q <= finish && finish_error;
+      rdata_q <= finish ? finish_data : '0;
+    end
+  end
+
+  assign pready_o = ready_q;
+  assign pslverr_o = error_q;
+  assign prdata_o = rdata_q;
 
   // global registers
   always_ff @(posedge clk_i) begin
@@ -395,7 +419,7 @@ module sid_host
     end
   end
 
-  // read multiplexer, captured in the setup phase and held through reset
+  // read multiplexer, taken in the decision cycle
   always_comb begin
     read_value = '0;
     unique case (region)
@@ -435,12 +459,6 @@ module sid_host
       end
       default: read_value = '0;
     endcase
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (psel_i && (!penable_i || !presetn_i)) begin
-      rdata_q <= read_value;
-    end
   end
 
   always_ff @(posedge clk_i) begin
