@@ -26,55 +26,79 @@ module sid_apb_master #(
   logic last_slverr;
   logic verbose = 1'b0;
 
-  // the bus goes idle at the falling edge after a transfer unless another one starts
-  bit idle_pending = 1'b1;
-
   initial begin
-    last_wait = 0;
-    transfers = 0;
-    errors = 0;
-    last_slverr = 1'b0;
+    paddr_o = '0;
+    psel_o = 1'b0;
+    penable_o = 1'b0;
+    pwrite_o = 1'b0;
+    pwdata_o = '0;
+    pstrb_o = 4'h0;
+    pprot_o = 3'b000;
   end
+
+  // The response is taken at the falling edge. The completer's outputs leave from flops that
+  // change at the rising edge, and a read right at that edge would see either value depending on
+  // the simulator's order.
+  logic [31:0] prdata_seen;
+  logic pready_seen;
+  logic pslverr_seen;
 
   always @(negedge clk_i) begin
-    if (idle_pending) begin
-      paddr_o = '0;
-      psel_o = 1'b0;
-      penable_o = 1'b0;
-      pwrite_o = 1'b0;
-      pwdata_o = '0;
-      pstrb_o = 4'h0;
-      pprot_o = 3'b000;
-      idle_pending = 1'b0;
-    end
+    prdata_seen <= prdata_i;
+    pready_seen <= pready_i;
+    pslverr_seen <= pslverr_i;
   end
 
-  // call right after a rising edge. The request is driven at the falling edge, so it
-  // never races the completer's flops, and control returns right after the edge that
-  // completes the access; a transfer called at once then follows back to back.
+  // The request changes a picosecond after a rising edge, when the completer has taken the
+  // last one and before any monitor samples. Driven at the edge itself, two requests of one
+  // edge (the idle bus and a back-to-back setup) were seen to land in either order.
+  localparam realtime DRIVE_DELAY = 0.001;
+  bit active = 1'b0;
+
+  task automatic drive(input logic select, input logic enable, input logic write,
+                       input logic [ADDR_W-1:0] addr, input logic [31:0] wdata,
+                       input logic [3:0] strb);
+    paddr_o = addr;
+    psel_o = select;
+    penable_o = enable;
+    pwrite_o = write;
+    pwdata_o = write ? wdata : 32'h0;
+    pstrb_o = write ? strb : 4'h0;
+    pprot_o = select ? prot : 3'b000;
+  endtask
+
+  // the bus goes idle after a transfer unless another one starts at the same edge
+  task automatic release_bus();
+    active = 1'b0;
+    fork
+      begin
+        #(DRIVE_DELAY);
+        if (!active) drive(1'b0, 1'b0, 1'b0, '0, 32'h0, 4'h0);
+      end
+    join_none
+  endtask
+
+  // Call at a rising edge or in the high phase after it; from the low phase the request waits
+  // for the next rising edge. Control returns at the edge that completes the access, and a
+  // transfer called then follows back to back, its request overriding the idle bus.
   task automatic transfer(input logic write, input logic [ADDR_W-1:0] addr,
                           input logic [31:0] wdata, input logic [3:0] strb,
                           output logic [31:0] rdata, output logic slverr);
     int waits;
-    idle_pending = 1'b0;
+    if (clk_i !== 1'b1) @(posedge clk_i);
+    active = 1'b1;
 
     // setup phase
-    @(negedge clk_i);
-    paddr_o = addr;
-    psel_o = 1'b1;
-    penable_o = 1'b0;
-    pwrite_o = write;
-    pwdata_o = write ? wdata : 32'h0;
-    pstrb_o = write ? strb : 4'h0;
-    pprot_o = prot;
+    #(DRIVE_DELAY);
+    drive(1'b1, 1'b0, write, addr, wdata, strb);
     @(posedge clk_i);
 
     // access phase
-    @(negedge clk_i);
-    penable_o = 1'b1;
+    #(DRIVE_DELAY);
+    drive(1'b1, 1'b1, write, addr, wdata, strb);
     waits = 0;
     @(posedge clk_i);
-    while (pready_i !== 1'b1) begin
+    while (pready_seen !== 1'b1) begin
       waits++;
       if (waits > MAX_WAIT) begin
         errors++;
@@ -83,8 +107,8 @@ module sid_apb_master #(
       end
       @(posedge clk_i);
     end
-    rdata = prdata_i;
-    slverr = pslverr_i;
+    rdata = prdata_seen;
+    slverr = pslverr_seen;
     last_wait = waits;
     last_slverr = slverr;
     transfers++;
@@ -92,7 +116,20 @@ module sid_apb_master #(
       $display("%t apb %s 0x%04h %08h err %0b waits %0d", $realtime, write ? "wr" : "rd", addr,
                write ? wdata : rdata, slverr, waits);
     end
-    idle_pending = 1'b1;
+    release_bus();
+  endtask
+
+  // a requester reset: the transfer is left after its setup and the given access cycles
+  task automatic abandon(input logic write, input logic [ADDR_W-1:0] addr, input int access_cycles);
+    if (clk_i !== 1'b1) @(posedge clk_i);
+    active = 1'b1;
+    #(DRIVE_DELAY);
+    drive(1'b1, 1'b0, write, addr, 32'h0, 4'h0);
+    @(posedge clk_i);
+    #(DRIVE_DELAY);
+    drive(1'b1, 1'b1, write, addr, 32'h0, 4'h0);
+    repeat (access_cycles) @(posedge clk_i);
+    release_bus();
   endtask
 
   task automatic write(input logic [ADDR_W-1:0] addr, input logic [31:0] data);
