@@ -1926,11 +1926,12 @@ value being written. One instruction issues per cycle. A dependent step therefor
 and the program fills the gaps with independent work.
 
 Every product is a wide multiply: operand A is a full 32-bit value and B an 18-bit mantissa, so no
-current, voltage or integrator is rounded to 18 bits inside a product. B is one of a PRM coefficient,
-a derived coefficient word of the job's bank, a constant, a sine or cosine split into an upper 18-bit
-and a lower 14-bit part (two instructions together are exact), a Newton-Raphson seed, or a 32-bit value
-normalized to an 18-bit mantissa with an exponent (relative error at most 2^-17). Internal values are signed 32-bit with 26 fraction bits, so
-they lie in [-32, 32) per unit with a resolution of 2^-26. Every result saturates to that range.
+current, voltage or integrator is rounded to 18 bits inside a product. B is one of a PRM coefficient, a
+derived coefficient word of the job's bank, a constant, a sine, a cosine or a 32-bit internal value
+split into an upper 18-bit and a lower 14-bit part (two instructions together are exact), a
+Newton-Raphson seed, or a 32-bit value normalized to an 18-bit mantissa with an exponent (relative error
+at most 2^-17). Internal values are signed 32-bit with 26 fraction bits, so they lie in [-32, 32) per
+unit with a resolution of 2^-26. Every result saturates to that range.
 
 The preparation program also turns a 32-bit value into a coefficient word: the normalize stage
 rounds it to an 18-bit mantissa with an exponent, and the word {exponent, mantissa} passes the adder
@@ -1955,7 +1956,7 @@ The datapath latches every job field in the issue cycle. Counting the issue cycl
      - preparation chunk
    * - ``job.busy`` high
      - cycles 1 to 92
-     - cycles 1 to 107
+     - cycles 1 to 112
      - cycles 1 to 56
      - cycles 1 to 16
    * - first read of the parameter set
@@ -1965,12 +1966,12 @@ The datapath latches every job field in the issue cycle. Counting the issue cycl
      - cycle 2
    * - ``vref.valid[axis]`` (not when ``job.hold`` is set)
      - cycle 84
-     - cycle 98
+     - cycle 102
      - cycle 26
      - \-
    * - ``job.done``, ``rec.valid`` and STATUS update
      - cycle 92
-     - cycle 107
+     - cycle 112
      - cycle 56
      - cycle 16 (no record, no STATUS update)
 
@@ -2276,10 +2277,15 @@ when the circle limits. A model follows the steps in double precision with the p
 values. The program evaluates the same law in an equal form that uses the derived coefficients of the
 job's bank: the gains Ld / Ts and Lq / Ts multiply only id_ref - i_d and iq_ref - i_q, formed at 32 bits,
 and each gain is applied as the rounded word plus its remainder (words 2 to 5), so the prediction's
-rounding is not amplified by the gains. The back-EMF term w psi (2 - R Ts / Lq) is applied as 2 w psi,
-with psi the parameter word, less w times word 15, so that it is not rounded to a mantissa. Word 12
-holds the same factor rounded, for the host. The voltage is summed at 1/8 of its value, so that a large
-step, whose voltage lies far outside the circle, is limited in its own direction. The normalization,
+rounding is not amplified by the gains. The cross-coupling is computed exactly. The program forms
+w K, with K = 2 - R Ts / Ld - R Ts / Lq from words 6 and 7, at 32 bits, multiplies it by the parameter
+words Lq and Ld into the cross-coupling gains -w Lq K and w Ld K, and applies each gain to i_q or i_d
+in its upper and lower parts, as it does a sine. The speed term w^2 Ts of the resistive gains is
+formed in the same way, and the back-EMF term w psi (2 - R Ts / Lq) is psi, the parameter word, times
+w (2 - R Ts / Lq) formed at 32 bits. No cross-coupling or back-EMF term is therefore rounded to a
+mantissa. Words 10 to 12 and 15 hold the rounded factors for the host and are not read by the
+program. The voltage is summed at 1/8 of its value, so that a large step, whose voltage lies far
+outside the circle, is limited in its own direction. The normalization,
 limit and inverse Park are those of the PI program, with the same seeds, a second iteration for 1/V
 and the rotation by the full 32-bit sine and cosine, applied to two forms of the squared magnitude, one
 for a small voltage and one for a voltage above about 5 per unit. The limit flag is set when k < 1.
@@ -2289,12 +2295,11 @@ every error in U returns in the next job's voltage with a gain close to one.
 i_d, i_q, vd and vq (m'_d and m'_q) and v_alpha and v_beta are within 2 LSB of Q1.15 of the model when
 the bank holds the prepared words of the active set, the parameters lie in the ranges of the
 preparation program, L V >= 1/8, the channel values, U, w and the products of step 3 stay inside
-(-32, 32) per unit, v_d, v_q and every partial sum of step 4 stay inside (-256, 256), and the
-cross-coupling voltages w Ld i_d and w Lq i_q stay below V in magnitude. The last condition bounds the rounding
-of the cross-coupling coefficients to 18-bit mantissas, whose error grows with these voltages against
-the normalizing V. Outside these conditions results saturate or lose accuracy and are not held to the
-model. The bound is for one job from the same U. A model that keeps its own U over a run of jobs inside
-the circle adds the design's rounding of each job to the next, with a gain close to one, while a job on
+(-32, 32) per unit, and v_d, v_q, every partial sum of step 4, the terms 2 w Ld i_d and 2 w Lq i_q and
+the cross-coupling gains w Ld K and w Lq K stay inside (-256, 256). It holds over the whole speed
+range, field weakening at a low DC link included, whatever the cross-coupling voltages are against V.
+Outside these conditions results saturate or lose accuracy and are not held to the model. The bound
+is for one job from the same U. A model that keeps its own U over a run of jobs inside the circle adds the design's rounding of each job to the next, with a gain close to one, while a job on
 the circle scales the difference by k and a restart clears it.
 
 Hysteresis reference

@@ -6,16 +6,20 @@ module tb_dp;
   // job timing, cycles after issue
   localparam int PI_LAST = 92;
   localparam int PI_VREF = 84;
-  localparam int DEADBEAT_LAST = 107;
-  localparam int DEADBEAT_VREF = 98;
+  localparam int DEADBEAT_LAST = 112;
+  localparam int DEADBEAT_VREF = 102;
   localparam int HYST_LAST = 56;
   localparam int HYST_VREF = 26;
   localparam int PREP_LAST = 16;
   localparam int PRM_FIRST_READ = 2;
 
-  // budgets of the architecture, cycles after issue
-  localparam int DEADBEAT_VREF_BUDGET = 100;
-  localparam int DEADBEAT_BUSY_BUDGET = 110;
+  // Budgets of the deadbeat program, cycles after issue. Four deadbeat axes at 200 kHz give a job
+  // every 500 cycles, so a 25% enable allows 125 cycles per job, three of them the drain after
+  // done. The 160-cycle latency leaves the program 113 cycles to the reference beside the 47 that
+  // the top-level latency test measures from the filter output to the issue and from the reference
+  // to the compares.
+  localparam int DEADBEAT_VREF_BUDGET = 113;
+  localparam int DEADBEAT_BUSY_BUDGET = 122;
   localparam int PREP_BUSY_BUDGET = 16;
   localparam int JOB_CYCLES_MAX = 4 * PI_LAST;
 
@@ -112,6 +116,14 @@ module tb_dp;
 
   // figures of the random runs, copied at their end
   real random_max_error[FIELDS];
+  bit coupled_job;
+  int coupled_jobs;
+  int coupled_limited;
+  real coupled_max_error[FIELDS];
+  bit hyst_tally;
+  real hyst_max_error[FIELDS];
+  real hyst_count_max_error;
+  int hyst_count_checks;
   int random_over_count[FIELDS];
   int random_limited;
   int random_unlimited;
@@ -138,6 +150,8 @@ module tb_dp;
     if (error > max_error[field]) max_error[field] = error;
     if (error > test_max_error[field]) test_max_error[field] = error;
     if (error > law_max_error[law][field]) law_max_error[law][field] = error;
+    if (coupled_job && error > coupled_max_error[field]) coupled_max_error[field] = error;
+    if (hyst_tally && error > hyst_max_error[field]) hyst_max_error[field] = error;
     if (error > TOLERANCE_LSB) begin
       over_count[field]++;
       test_over_count[field]++;
@@ -722,8 +736,10 @@ module tb_dp;
     error[0] = abs_real(real'(alpha) - real'(result.iref_alpha));
     error[1] = abs_real(real'(beta) - real'(result.iref_beta));
     count_checks++;
+    if (hyst_tally) hyst_count_checks++;
     for (int k = 0; k < 2; k++) begin
       if (error[k] > count_max_error) count_max_error = error[k];
+      if (hyst_tally && error[k] > hyst_count_max_error) hyst_count_max_error = error[k];
       if (error[k] > COUNT_TOLERANCE) begin
         errors++;
         if (accuracy_reports < MAX_REPORTS)
@@ -947,6 +963,14 @@ module tb_dp;
     foreach (test_over_count[k]) test_over_count[k] = 0;
     foreach (over_count[k]) over_count[k] = 0;
     foreach (random_max_error[k]) random_max_error[k] = 0.0;
+    foreach (coupled_max_error[k]) coupled_max_error[k] = 0.0;
+    coupled_job = 1'b0;
+    coupled_jobs = 0;
+    foreach (hyst_max_error[k]) hyst_max_error[k] = 0.0;
+    hyst_tally = 1'b0;
+    hyst_count_max_error = 0.0;
+    hyst_count_checks = 0;
+    coupled_limited = 0;
     foreach (random_over_count[k]) random_over_count[k] = 0;
     foreach (status_seen[a, w]) status_seen[a][w] = '0;
     foreach (shadow_set[a]) shadow_set[a] = '0;

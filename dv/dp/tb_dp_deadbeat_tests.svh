@@ -2,19 +2,33 @@
   localparam real DEADBEAT_SUM_BOUND = 200.0;
   localparam real DEADBEAT_PREDICT_BOUND = 24.0;
 
+  // share of random jobs drawn in field weakening: negative d current above base speed on a low
+  // dc link, where the cross-coupling voltages exceed the dc link
+  localparam real DEADBEAT_WEAKENING = 0.3;
+
+  // cross-coupling voltages at or above the guarded dc link
+  function automatic bit deadbeat_coupled(sid_ref_result_t r, sid_prm_words_t prm);
+    sid_ref_machine_t m;
+    m = machine_of(prm);
+    return abs_real(r.speed * m.ind_d * r.id) >= r.vdc_guarded ||
+        abs_real(r.speed * m.ind_q * r.iq) >= r.vdc_guarded;
+  endfunction
+
   // the accuracy conditions of the deadbeat law, with margin
   function automatic bit deadbeat_in_bounds(sid_ref_result_t r, sid_prm_words_t prm,
                                             sid_ref_job_t job);
     sid_ref_machine_t m;
     real w;
-    real terms[8];
+    real gain;
+    real terms[10];
     bit ok;
     m = machine_of(prm);
     w = r.speed;
+    gain = 2.0 - m.resistance * m.interval / m.ind_d - m.resistance * m.interval / m.ind_q;
     ok = prm_q15(prm[PRM_VLIMIT]) * r.vdc_guarded >= 0.125;
-    ok &= abs_real(w * m.ind_d * r.id) < r.vdc_guarded;
-    ok &= abs_real(w * m.ind_q * r.iq) < r.vdc_guarded;
     ok &= abs_real(w) < DEADBEAT_PREDICT_BOUND;
+    ok &= abs_real(w * m.ind_d * gain) < DEADBEAT_SUM_BOUND;
+    ok &= abs_real(w * m.ind_q * gain) < DEADBEAT_SUM_BOUND;
     ok &= abs_real(r.applied_in_d - m.resistance * r.id + w * m.ind_q * r.iq) < DEADBEAT_PREDICT_BOUND;
     ok &= abs_real(r.applied_in_q - m.resistance * r.iq - w * m.ind_d * r.id - w * m.flux) <
         DEADBEAT_PREDICT_BOUND;
@@ -27,6 +41,8 @@
     terms[5] = m.ind_q / m.interval * (q15_value(job.iq_ref) - r.next_iq);
     terms[6] = m.ind_q / m.interval * (q15_value(job.iq_ref) - r.iq);
     terms[7] = terms[0] - terms[1];
+    terms[8] = 2.0 * w * m.ind_d * r.id;
+    terms[9] = 2.0 * w * m.ind_q * r.iq;
     foreach (terms[k]) ok &= abs_real(terms[k]) < DEADBEAT_SUM_BOUND;
     ok &= abs_real(r.volt_d) < DEADBEAT_SUM_BOUND && abs_real(r.volt_q) < DEADBEAT_SUM_BOUND;
     return ok;
@@ -70,6 +86,7 @@
     real radius;
     real vdc;
     real vdc_min;
+    real speed;
     bit ok;
     axis_setup_t s;
 
@@ -80,11 +97,18 @@
       job = empty_job(axis);
       job.law = LAW_DEADBEAT;
       job.coef_bank = coef_active[axis];
-      magnitude = $sqrt(uniform(0.0, 1.0));
-      direction = uniform(0.0, TWO_PI);
-      vdc = chance(0.05) ? uniform(-0.2, vdc_min) : uniform(0.5, 1.2);
-      operating_point(job, s, magnitude * $cos(direction), magnitude * $sin(direction),
-                      uniform(0.0, 1.0), vdc, uniform(-1.2, 1.2));
+      if (chance(DEADBEAT_WEAKENING)) begin
+        vdc = chance(0.2) ? uniform(-0.2, vdc_min) : uniform(vdc_min, 0.7);
+        speed = chance(0.5) ? uniform(0.8, 2.5) : -uniform(0.8, 2.5);
+        operating_point(job, s, -uniform(0.2, 1.0), uniform(-0.9, 0.9), uniform(0.0, 1.0), vdc,
+                        speed);
+      end else begin
+        magnitude = $sqrt(uniform(0.0, 1.0));
+        direction = uniform(0.0, TWO_PI);
+        vdc = chance(0.05) ? uniform(-0.2, vdc_min) : uniform(0.5, 1.2);
+        operating_point(job, s, magnitude * $cos(direction), magnitude * $sin(direction),
+                        uniform(0.0, 1.0), vdc, uniform(-1.2, 1.2));
+      end
       if (chance(0.04)) begin
         job.restart = 1'b1;
         job.init = 1'b1;
@@ -320,6 +344,9 @@
     end
     foreach (test_max_error[k]) test_max_error[k] = 0.0;
     foreach (test_over_count[k]) test_over_count[k] = 0;
+    foreach (coupled_max_error[k]) coupled_max_error[k] = 0.0;
+    coupled_jobs = 0;
+    coupled_limited = 0;
     limited_before = law_limited[LAW_DEADBEAT];
     unlimited_before = law_unlimited[LAW_DEADBEAT];
     restart_before = law_restart[LAW_DEADBEAT];
@@ -351,7 +378,13 @@
       end
 
       job = draw_deadbeat_job(axis);
+      coupled_job = deadbeat_coupled(model.predict(job, setup[axis].prm), setup[axis].prm);
       run_job(job, setup[axis].prm, chance(0.3) ? 0 : $urandom_range(1, 3), result);
+      if (coupled_job) begin
+        coupled_jobs++;
+        if (result.limited) coupled_limited++;
+      end
+      coupled_job = 1'b0;
     end
     random_max_error = test_max_error;
     random_over_count = test_over_count;
@@ -364,6 +397,15 @@
     foreach (random_max_error[k])
       $display("random deadbeat jobs: %s max error %.3f LSB, %0d over %.0f LSB", field_name[k],
                random_max_error[k], random_over_count[k], TOLERANCE_LSB);
+    $display(
+        "random deadbeat jobs with |w Ld i_d| or |w Lq i_q| at or above V: %0d, %0d on the voltage circle",
+        coupled_jobs, coupled_limited);
+    foreach (coupled_max_error[k])
+      $display("random deadbeat jobs with |w Ld i_d| or |w Lq i_q| at or above V: %s max error %.3f LSB",
+               field_name[k], coupled_max_error[k]);
+    if (coupled_jobs < DEADBEAT_JOBS / 10)
+      fail($sformatf("only %0d random deadbeat jobs with the cross-coupling voltages above V",
+                     coupled_jobs));
     report_directed($sformatf("%0d random deadbeat jobs", DEADBEAT_JOBS), errors_before);
   endtask
 

@@ -1,4 +1,4 @@
-  localparam int HYST_JOBS = 3000;
+  localparam int HYST_JOBS = 10000;
 
   function automatic axis_setup_t draw_hyst_setup();
     axis_setup_t s;
@@ -162,12 +162,14 @@
     report_directed("hysteresis to deadbeat and back", errors_before);
   endtask
 
-  // random hysteresis-reference jobs mixed with PI and deadbeat jobs of other axes
+  // random hysteresis-reference jobs mixed with deadbeat jobs
   task automatic test_hyst_random();
     sid_ref_result_t result;
     sid_ref_job_t job;
     int unsigned axis;
     int errors_before;
+    int hyst_jobs;
+    int deadbeat_jobs;
     errors_before = errors;
     apply_reset(3);
     foreach (setup[a]) begin
@@ -176,7 +178,12 @@
       check_coefficients(a);
     end
     foreach (test_max_error[k]) test_max_error[k] = 0.0;
-    for (int n = 0; n < HYST_JOBS; n++) begin
+    foreach (hyst_max_error[k]) hyst_max_error[k] = 0.0;
+    hyst_count_max_error = 0.0;
+    hyst_count_checks = 0;
+    hyst_jobs = 0;
+    deadbeat_jobs = 0;
+    while (hyst_jobs < HYST_JOBS) begin
       axis = $urandom_range(NUM_AXES - 1);
       if (chance(0.01)) begin
         setup[axis] = draw_hyst_setup();
@@ -190,11 +197,21 @@
         if (!deadbeat_in_bounds(model.predict(job, setup[axis].prm), setup[axis].prm, job))
           job = draw_hyst_job(axis);
       end
+      hyst_tally = job.law != LAW_DEADBEAT;
       run_job(job, setup[axis].prm, chance(0.3) ? 0 : $urandom_range(1, 3), result);
+      hyst_tally = 1'b0;
+      if (job.law == LAW_DEADBEAT) deadbeat_jobs++;
+      else hyst_jobs++;
     end
-    $display("random hysteresis-reference jobs: %0d", law_jobs[LAW_HYST_VAR] + law_jobs[LAW_HYST_LIM]);
-    report_directed($sformatf("%0d random hysteresis-reference and deadbeat jobs", HYST_JOBS),
-                    errors_before);
+    $display("random hysteresis-reference jobs: %0d, with %0d deadbeat jobs among them", hyst_jobs,
+             deadbeat_jobs);
+    foreach (hyst_max_error[k])
+      $display("random hysteresis-reference jobs: %s max error %.3f LSB", field_name[k],
+               hyst_max_error[k]);
+    $display("random hysteresis-reference jobs: comparator-count references %0d checked, max error %.3f counts",
+             hyst_count_checks, hyst_count_max_error);
+    report_directed($sformatf("%0d random hysteresis-reference jobs and %0d deadbeat jobs", hyst_jobs,
+                              deadbeat_jobs), errors_before);
   endtask
 
   task automatic run_hyst_tests();

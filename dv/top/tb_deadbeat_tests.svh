@@ -9,8 +9,8 @@ localparam real DB_LD = 25.0e-6;
 localparam real DB_LQ = 30.0e-6;
 localparam real DB_STEP_SHARE = 0.02;
 
-// datapath enable per deadbeat job, drain included
-localparam int DP_ENABLE_PER_JOB = 110;
+// datapath enable per deadbeat job: busy in cycles 1 to 112 and three drain cycles
+localparam int DP_ENABLE_PER_JOB = 115;
 
 // a deadbeat job scored from its reported values may differ by this many Q1.15 counts
 localparam real DB_SCORE_COUNTS = 6.0;

@@ -2,7 +2,7 @@ module sid_dp_checker
   import sid_pkg::*;
   import sid_dp_pkg::*;
 #(
-    parameter int MAX_JOB_CYCLES = 110,
+    parameter int MAX_JOB_CYCLES = 122,
     parameter int MAX_CHUNK_CYCLES = 16
 ) (
     input logic clk_i,

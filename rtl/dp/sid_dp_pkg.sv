@@ -44,9 +44,9 @@ package sid_dp_pkg;
   localparam int CHUNK_WORDS = 16;
   localparam sid_dp_pc_t PC_PI = 9'd0;
   localparam sid_dp_pc_t PC_DEADBEAT = 9'd92;
-  localparam sid_dp_pc_t PC_HYST = 9'd200;
   localparam sid_dp_pc_t PC_PREPARE = 9'd256;
   localparam sid_dp_pc_t PC_PREPARE_SPARE = PC_PREPARE + PC_W'(PREP_CHUNKS * CHUNK_WORDS);
+  localparam sid_dp_pc_t PC_HYST = PC_PREPARE_SPARE + PC_W'(CHUNK_WORDS);
 
   // sources, codes below SCRATCH_REGS are scratch registers
   localparam sid_dp_src_t SRC_ZERO = 6'd32;
@@ -137,7 +137,13 @@ package sid_dp_pkg;
   localparam sid_dp_shift_t SH_DB_SQUARE_LARGE = SH_WIDE - 8'(2 * DB_SCALE_W);
   localparam sid_dp_shift_t SH_DB_ROOT_LARGE = SH_ROOT - 8'(DB_SCALE_W + 1);
   // a 32-bit internal value split into upper and lower parts like a sine, with the sine's exponents
-  localparam sid_dp_shift_t SH_SPLIT_UP = SH_DB_UP + 8'(TRIG_W - 2 - FRAC_W);
+  localparam sid_dp_shift_t SH_SPLIT = SH_WIDE + 8'(TRIG_W - 2 - FRAC_W);
+  localparam sid_dp_shift_t SH_SPLIT_UP = SH_SPLIT + 8'(DB_SCALE_W);
+  // deadbeat cross-coupling gain w (2 - R Ts/Ld - R Ts/Lq) held at 1/16, inside the range at every
+  // speed below 32, and its products with Ld, Lq and psi at the 1/8 scale of the voltage
+  localparam int GAIN_SCALE_W = 4;
+  localparam sid_dp_shift_t SH_GAIN = SH_WIDE - 8'(GAIN_SCALE_W);
+  localparam sid_dp_shift_t SH_GAIN_DB = SH_WIDE + 8'(GAIN_SCALE_W - DB_SCALE_W);
 
   // products of the parameters held at 1/8 before they become coefficient words
   localparam sid_dp_shift_t SH_WORD = 8'sd3;
