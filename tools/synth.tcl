@@ -97,8 +97,15 @@ if {[llength $sources] == 0} {
 read_rtl -top $top $sources
 read_sdc $sdc
 
+# inner stages guide the equivalence checker and leave the netlist as it is
+set synth_args {}
+if {[info exists ::env(SYNTH_STAGES)] && [string trim $::env(SYNTH_STAGES)] ne ""} {
+  file delete -force $::env(SYNTH_STAGES)
+  lappend synth_args -stages $::env(SYNTH_STAGES)
+}
+
 set start [clock seconds]
-synthesize
+synthesize {*}$synth_args
 set runtime [expr {[clock seconds] - $start}]
 
 write_netlist $report(netlist)
