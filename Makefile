@@ -39,6 +39,22 @@ synth:
 	$(SYNTH_CMD) >$(SYNTH_DIR)/synth.log 2>&1 || { tail -n 30 $(SYNTH_DIR)/synth.log; exit 1; }
 	@grep '^synth:' $(SYNTH_DIR)/synth.log
 
+# layout, equivalence proofs, gate-level runs and the report check; every step runs, and the
+# target fails if any step fails or cannot run
+.PHONY: pnr pnr-check
+pnr: tools-check
+	@mkdir -p $(PNR_DIR) && rm -f $(PNR_DIR)/failed
+	@for step in $(PNR_STEPS); do \
+		start=$$SECONDS; \
+		$(MAKE) --no-print-directory $$step || echo $$step >>$(PNR_DIR)/failed; \
+		echo "pnr: $$step took $$((SECONDS - start)) s"; \
+	done
+	@if test -s $(PNR_DIR)/failed; then echo "pnr: failed: $$(tr '\n' ' ' <$(PNR_DIR)/failed)"; exit 1; fi
+	@echo "pnr: passed"
+
+pnr-check:
+	python3 pnr/check_reports.py --reports $(PNR_REPORTS) --macros 4
+
 clean:
 	rm -rf $(BUILD)
 
