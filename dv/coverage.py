@@ -17,6 +17,9 @@ from run_tests import read_known, read_list  # noqa: E402
 UNBUILT_RE = re.compile(r"^unbuilt\s+(\S+)\s+(\S.*)$")
 LINES_RE = re.compile(r'^lines\s+(\S+):(\d+)(?:-(\d+))?\s+"([^"]+)"\s+(\S.*)$')
 COVER_RE = re.compile(r"^[ \t]*(\w+)[ \t]*:\s*cover[ \t]+property\b", re.MULTILINE)
+PLAN_ROW_RE = re.compile(r"^\s*\* - (\S.*)$")
+PLAN_TOKEN_RE = re.compile(r"``([^`]+)``")
+PROOF_RE = re.compile(r"^make formal-([\w-]+)$")
 
 
 class CheckError(Exception):
@@ -163,6 +166,37 @@ def cover_points(merged, per_test):
     return result
 
 
+def read_plan(path, tests, declared):
+    # rows of the plan's tables: the cover labels and proofs each names, and its tests
+    rows = []
+    if not path.exists():
+        raise CheckError(f"{shown(path)} does not exist")
+    for raw in path.read_text().splitlines():
+        match = PLAN_ROW_RE.match(raw)
+        if match:
+            rows.append(dict(row=match[1].strip(), tokens=[]))
+        elif rows and raw.startswith("  "):
+            rows[-1]["tokens"].extend(PLAN_TOKEN_RE.findall(raw))
+    names = {test["name"] for test in tests}
+    labels = {}
+    proofs = set()
+    for row in rows:
+        named_tests = [token for token in row["tokens"] if token in names]
+        for token in row["tokens"]:
+            proof = PROOF_RE.match(token)
+            if proof:
+                proofs.add(proof[1])
+            elif token.startswith("cover_") or token in declared:
+                labels.setdefault(token, dict(row=row["row"], tests=[]))["tests"] += named_tests
+    return labels, proofs
+
+
+def formal_runs():
+    text = (ROOT / "Makefile").read_text()
+    match = re.search(r"^FORMAL_RUNS\s*:=\s*(.*)$", text, re.MULTILINE)
+    return set(match[1].split()) if match else set()
+
+
 def ranges_of(numbers, known):
     # join uncovered lines separated only by lines without a coverage point
     result = []
@@ -192,6 +226,9 @@ def main():
     parser.add_argument("--list", default="dv/tests.txt")
     parser.add_argument("--known", default="dv/known_failures.txt")
     parser.add_argument("--exclusions", default="dv/coverage_exclusions.txt")
+    parser.add_argument("--plan", default="doc/test_plan.rst")
+    parser.add_argument("--only", default="",
+                        help="comma-separated tests of the list to report on, as make test ONLY")
     parser.add_argument("--build", default="build/coverage")
     parser.add_argument("--seed", default="1")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
@@ -203,6 +240,16 @@ def main():
     build = ROOT / options.build
     build.mkdir(parents=True, exist_ok=True)
     tests = read_list(ROOT / options.list)
+    subset = ""
+    if options.only:
+        names = options.only.split(",")
+        unknown = [name for name in names if name not in {test["name"] for test in tests}]
+        if unknown:
+            print("coverage: not in the list: " + ", ".join(unknown))
+            return 1
+        all_tests = tests
+        tests = [test for test in tests if test["name"] in names]
+        subset = f", subset of {len(tests)} of {len(all_tests)}"
     report = []
     failures = []
 
@@ -219,6 +266,8 @@ def main():
             shutil.copyfile(source, copy)
         command = [sys.executable, "dv/run_tests.py", "--list", options.list,
                    "--seed", options.seed, "--jobs", str(options.jobs), "--build", options.build]
+        if options.only:
+            command += ["--only", options.only]
         result = subprocess.run(command, cwd=ROOT, env=dict(os.environ, COVERAGE="1"),
                                 capture_output=True, text=True)
         (build / "tests.log").write_text(result.stdout + result.stderr)
@@ -289,7 +338,7 @@ def main():
     excluded = collections.defaultdict(set)
     for entry, first, last in placed:
         numbers = set(range(first, last + 1))
-        if not numbers & set(line_counts.get(entry["path"], {})):
+        if entry["path"] in line_counts and not numbers & set(line_counts[entry["path"]]):
             stale_notes.append(f"line {entry['line']}: {entry['path']}:{first}-{last} "
                                "holds no point")
         excluded[entry["path"]] |= numbers
@@ -312,7 +361,7 @@ def main():
         figures[4] += files[name][2]
     total = [sum(figures[index] for figures in units.values()) for index in range(5)]
 
-    report.append(f"tests: {len(tests)} of {options.list}, seed {options.seed}, "
+    report.append(f"tests: {len(tests)} of {options.list}{subset}, seed {options.seed}, "
                   f"runner {runner_status}")
     report.append(f"data: {len(present)} of {len(expected)} coverage files merged into "
                   f"{shown(merged)}")
@@ -352,6 +401,7 @@ def main():
         report.append("exclusions that no longer apply:")
         report.extend(f"  {note}" for note in stale_notes)
         report.append("")
+        failures.append(f"{len(stale_notes)} exclusions no longer apply and must go")
 
     report.append("uncovered lines and branches:")
     for name, (lines, branches, _) in files.items():
@@ -373,16 +423,52 @@ def main():
             report.append(f"    branch {number:<5d} {kind:5s} {body[:64]}")
     report.append("")
 
+    # every declared point must be hit, and the plan and the sources must name the same points
     report.append("cover points:")
     per_test = {pathlib.Path(path).stem[4:]: user_counts(read_points(pathlib.Path(path)))
                 for path in present}
     covers = cover_points(merged_points, per_test)
+    declared = {label for _, label, _, _, _ in covers}
+    try:
+        planned, proofs = read_plan(ROOT / options.plan, tests if not options.only else all_tests,
+                                    declared)
+    except CheckError as error:
+        planned, proofs = {}, set()
+        failures.append(f"test plan: {error}")
+    unhit = []
     for name, label, number, count, hitting in covers:
         state = "not built" if count is None else ("hit" if count else "NOT HIT")
         figure = "" if count is None else f" {count} times in {len(hitting)} tests"
-        report.append(f"  {state:9s} {label}{figure}  {name}:{number}")
+        row = planned.get(label, {}).get("row", "not in the plan")
+        report.append(f"  {state:9s} {label}{figure}  {name}:{number}  [{row}]")
+        if hitting:
+            shown_tests = ", ".join(hitting[:8]) + (f" and {len(hitting) - 8} more"
+                                                    if len(hitting) > 8 else "")
+            report.append(f"            by {shown_tests}")
+        elif label in planned:
+            silent = [test for test in planned[label]["tests"] if test in excused]
+            if silent:
+                report.append("            no data from its plan tests " + ", ".join(silent)
+                              + " (known failures on Verilator)")
+        if not count:
+            unhit.append(label)
     if not covers:
         report.append("  none declared")
+    if unhit:
+        failures.append(f"{len(unhit)} cover points not hit or not built: " + ", ".join(unhit))
+    unplanned = sorted(declared - set(planned))
+    if unplanned:
+        failures.append("cover points missing from the test plan: " + ", ".join(unplanned))
+    undeclared = sorted(label for label in planned
+                        if label.startswith("cover_") and label not in declared)
+    if undeclared:
+        failures.append("test plan names undeclared cover points: " + ", ".join(undeclared))
+    unknown_proofs = sorted(proofs - formal_runs())
+    if unknown_proofs:
+        failures.append("test plan names proofs that make does not run: "
+                        + ", ".join(f"formal-{run}" for run in unknown_proofs))
+    report.append(f"  {len(covers)} declared, {len(covers) - len(unhit)} hit, "
+                  f"{len(planned)} named by the plan with {len(proofs)} proofs")
     report.append("")
 
     for index, kind in ((0, "lines"), (2, "branches")):

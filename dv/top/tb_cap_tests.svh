@@ -26,14 +26,17 @@ int cm_triggers;
 longint cm_trigger_cycle;
 longint cm_frozen_cycle;
 
+// the transfer the host has taken and not yet answered, and the last host reset cycle
+bit tr_held = 1'b0;
+longint tr_host_reset = -100;
+
 // window reads: one in flight at a time
 bit cw_pending = 1'b0;
 longint cw_setup;
 longint cw_issue;
+longint cw_core_reset;
 int cw_slot;
 int cw_word;
-bit cw_core_reset;
-bit cw_host_reset;
 int cw_reads;
 int cw_refused;
 int cw_waited;
@@ -103,30 +106,31 @@ function automatic bit window_address(input logic [PADDR_W-1:0] addr);
 endfunction
 
 always @(negedge clk) begin
+  bit decide;
   bit arm;
   bit take;
   bit trigger;
   bit fault_trigger;
   int axis;
   if (cm_on) begin
+    // The host decides a transfer in its setup cycle, or in its first access cycle after a host
+    // reset that covered the setup cycle, and answers in the next cycle.
+    decide = psel && presetn === 1'b1 && (!penable || !tr_held);
+    if (presetn !== 1'b1) tr_host_reset = cycle;
+
     // the values of this cycle, before its events
     cm_parked_at[cycle] = u_dut.pm.parked === 1'b1;
     cm_en_cap_at[cycle] = u_dut.pm.en_cap === 1'b1;
-    cm_reset_near[cycle] = rst_n !== 1'b1 || presetn !== 1'b1 || (cw_pending && cw_host_reset);
-    if (cw_pending) begin
-      cm_valid_at[cycle] = cm_slot_valid(cw_slot) && cm_slot_cycle[cw_slot] < cycle;
-      cm_word_at[cycle] = cm_slot[cw_slot][32*cw_word+:32];
-      cm_slot_written_at[cycle] = cm_slot_cycle[cw_slot];
-    end
+    cm_reset_near[cycle] = rst_n !== 1'b1 || presetn !== 1'b1 || cycle - tr_host_reset <= 4;
 
-    // CAP_STATUS read: the value of its setup cycle
-    if (psel && !penable && !pwrite && paddr == REG_CAP_STATUS) begin
+    // CAP_STATUS read: the value of its decision cycle
+    if (decide && !pwrite && paddr == REG_CAP_STATUS) begin
       cs_expected = cm;
       cs_pending = 1'b1;
     end
     if (cs_pending && psel && penable && pready === 1'b1) begin
       cs_pending = 1'b0;
-      if (rst_n === 1'b1 && pslverr !== 1'b1) begin
+      if (pslverr !== 1'b1) begin
         cs_reads++;
         if (prdata !== cm_status_word(cs_expected)) begin
           cs_bad++;
@@ -136,74 +140,89 @@ always @(negedge clk) begin
       end
     end
 
-    // window read: setup, issue, answer
-    if (!cw_pending && psel && !penable && !pwrite && window_address(paddr) && paddr[1:0] == 2'b00)
-    begin
+    // window read: decision, request, answer; a host reset drops it, and the transfer, if still
+    // held, is decided again after the reset
+    if (presetn !== 1'b1 && cw_pending) begin
+      cw_pending = 1'b0;
+      cw_checked_reset++;
+    end
+    if (decide && !pwrite && window_address(paddr) && paddr[1:0] == 2'b00) begin
       cw_pending = 1'b1;
       cw_setup = cycle;
-      cw_issue = rst_n === 1'b1 ? cycle : -1;
+      cw_issue = -1;
+      cw_core_reset = rst_n !== 1'b1 ? cycle : -1;
       cw_slot = int'(paddr[11:4]);
       cw_word = int'(paddr[3:2]);
-      cw_core_reset = 1'b0;
-      cw_host_reset = presetn !== 1'b1;
+    end
+    if (cw_pending) begin
       cm_valid_at[cycle] = cm_slot_valid(cw_slot) && cm_slot_cycle[cw_slot] < cycle;
       cm_word_at[cycle] = cm_slot[cw_slot][32*cw_word+:32];
       cm_slot_written_at[cycle] = cm_slot_cycle[cw_slot];
-    end else if (cw_pending && psel && penable) begin
-      if (cw_issue < 0 && rst_n === 1'b1) cw_issue = cycle;
-      if (rst_n !== 1'b1 && cw_issue >= 0) cw_core_reset = 1'b1;
-      if (presetn !== 1'b1) cw_host_reset = 1'b1;
-      if (pready === 1'b1) begin
-        longint memory_read;
-        cw_pending = 1'b0;
-        cw_reads++;
-        if (cw_core_reset) begin
-          // a read pending at a core reset ends with PSLVERR in the first cycle of the reset
-          cw_checked_reset++;
-          check(pslverr === 1'b1 && prdata == 32'h0, $sformatf(
-                "window read of slot %0d pending at a core reset: PSLVERR %0b data %08h",
-                cw_slot, pslverr, prdata));
-        end else if (cw_host_reset) begin
-          cw_checked_reset++;
-        end else if (cw_issue < 0 || rst_n !== 1'b1) begin
-          check(pslverr === 1'b1, "window read in core reset answered without PSLVERR");
-        end else begin
-          int wait_expected;
-          memory_read = cycle - 1;
-          wait_expected = cm_taken_at.exists(cw_issue) && cm_taken_at[cw_issue] ? 3 : 2;
-          if (wait_expected == 3) cw_waited++;
-          if (cycle - cw_issue != longint'(wait_expected)) begin
+    end
+    if (cw_pending && cycle > cw_setup && psel && penable && pready === 1'b1) begin
+      longint memory_read;
+      cw_pending = 1'b0;
+      cw_reads++;
+      if (cw_core_reset >= 0) begin
+        // a core reset from the setup cycle to the answer ends the read in the next cycle
+        cw_checked_reset++;
+        check(pslverr === 1'b1 && prdata == 32'h0 && cycle == cw_core_reset + 1, $sformatf(
+              "window read of slot %0d, core reset at %0d: PSLVERR %0b data %08h at %0d", cw_slot,
+              cw_core_reset, pslverr, prdata, cycle));
+      end else if (cw_issue < 0) begin
+        cw_bad++;
+        check(1'b0, $sformatf("window read of slot %0d answered at %0d without a request", cw_slot,
+                              cycle));
+      end else begin
+        int wait_expected;
+        memory_read = cycle - 2;
+        wait_expected = cm_taken_at.exists(cw_issue) && cm_taken_at[cw_issue] ? 4 : 3;
+        if (wait_expected == 4) cw_waited++;
+        if (cycle - cw_issue != longint'(wait_expected)) begin
+          cw_bad++;
+          check(1'b0, $sformatf(
+                "window read of slot %0d requested at %0d answered at %0d, expected after %0d cycles",
+                cw_slot, cw_issue, cycle, wait_expected));
+        end
+        if (!cm_valid_at.exists(memory_read) || !cm_valid_at[memory_read]
+            || (cm_parked_at.exists(memory_read - 1) && cm_parked_at[memory_read - 1])) begin
+          cw_refused++;
+          if (pslverr !== 1'b1 || prdata != 32'h0) begin
             cw_bad++;
-            check(1'b0, $sformatf(
-                  "window read of slot %0d issued at %0d answered at %0d, expected after %0d cycles",
-                  cw_slot, cw_issue, cycle, wait_expected));
+            check(1'b0, $sformatf("window read of slot %0d word %0d: PSLVERR %0b data %08h, refusal expected",
+                                  cw_slot, cw_word, pslverr, prdata));
           end
-          if (!cm_valid_at.exists(memory_read) || !cm_valid_at[memory_read]
-              || (cm_parked_at.exists(memory_read - 1) && cm_parked_at[memory_read - 1])) begin
-            cw_refused++;
-            if (pslverr !== 1'b1 || prdata != 32'h0) begin
-              cw_bad++;
-              check(1'b0, $sformatf("window read of slot %0d word %0d: PSLVERR %0b data %08h, refusal expected",
-                                    cw_slot, cw_word, pslverr, prdata));
-            end
-          end else begin
-            cm_access_at[memory_read] = 1'b1;
-            if (cm_slot_written_at[memory_read] == cw_issue) cw_own_slot++;
-            if (pslverr === 1'b1 || prdata !== cm_word_at[memory_read]) begin
-              cw_bad++;
-              check(1'b0, $sformatf("window read of slot %0d word %0d: PSLVERR %0b data %08h, reference %08h",
-                                    cw_slot, cw_word, pslverr, prdata, cm_word_at[memory_read]));
-            end
+        end else begin
+          cm_access_at[memory_read] = 1'b1;
+          if (cm_slot_written_at[memory_read] == cw_issue) cw_own_slot++;
+          if (pslverr === 1'b1 || prdata !== cm_word_at[memory_read]) begin
+            cw_bad++;
+            check(1'b0, $sformatf("window read of slot %0d word %0d: PSLVERR %0b data %08h, reference %08h",
+                                  cw_slot, cw_word, pslverr, prdata, cm_word_at[memory_read]));
           end
         end
       end
     end
+    if (cw_pending && cw_core_reset < 0 && cycle > cw_setup && rst_n !== 1'b1) begin
+      cw_core_reset = cycle;
+    end
+
+    // the request: the first cycle from the decision on with the capture buffer free
+    if (cw_pending && cw_issue < 0 && cw_core_reset < 0 && rst_n === 1'b1 && presetn === 1'b1
+        && u_dut.cap_bus.busy !== 1'b1) begin
+      cw_issue = cycle;
+    end
+
+    // transfer bookkeeping
+    if (decide) tr_held = 1'b1;
+    if (presetn !== 1'b1 || !psel || (penable && pready === 1'b1)) tr_held = 1'b0;
 
     // events of this cycle, in the order of the specification
+    // a write acts at the end of its decision cycle, so the ARM pulse is in the next cycle
     arm = cm_arm_next;
     cm_arm_next = 1'b0;
-    if (rst_n === 1'b1 && psel && penable && pwrite && pready === 1'b1 && paddr == REG_CAP_CTRL
-        && pstrb[0] && pwdata[CAP_CTRL_ARM] && pslverr !== 1'b1) begin
+    if (decide && rst_n === 1'b1 && pwrite && paddr == REG_CAP_CTRL && pstrb[0]
+        && pwdata[CAP_CTRL_ARM]) begin
       cm_arm_next = 1'b1;
     end
     axis = int'(u_dut.rec.data[97:96]);
@@ -346,9 +365,12 @@ task automatic cap_read_ring(input int capture_mask, input string label, input b
   int wptr;
   int trig;
   bit seen[NUM_AXES];
-  int previous[NUM_AXES];
   int before_trigger;
+  bit matched;
+  bit found;
+  sid_record_board_pkg::sid_sent_record_t sent;
   cap_status(status);
+  jsb_board.ring_start(cycle);
   check(status[1:0] == 2'(CAP_FROZEN), $sformatf("%s: CAP_STATUS %08h, ring not frozen", label,
                                                  status));
   wptr = int'(status[15:8]);
@@ -377,32 +399,21 @@ task automatic cap_read_ring(input int capture_mask, input string label, input b
     counter = int'(record[127:112]);
     check(capture_mask[axis], $sformatf("%s: slot %0d holds a record of axis %0d, not selected",
                                         label, slot, axis));
-    if (!jsb_records[axis].exists(counter)) begin
-      check(1'b0, $sformatf("%s: slot %0d: axis %0d job %0d was never sent", label, slot, axis,
-                            counter));
-    end else begin
-      check(jsb_records[axis][counter].data == record, $sformatf(
-            "%s: slot %0d: axis %0d job %0d differs from the record sent", label, slot, axis,
-            counter));
+    matched = jsb_board.ring_match(record, found, sent);
+    check(matched, $sformatf("%s: slot %0d: %s", label, slot, jsb_board.message));
+    if (found) begin
       after = status[2] ? ((slot - trig + CAP_DEPTH) % CAP_DEPTH < (wptr - trig + CAP_DEPTH) % CAP_DEPTH)
           : (slot >= trig && slot < wptr);
       if (trig == wptr) after = 1'b0;
       if (expect_trigger && cm_trigger_cycle >= 0) begin
-        check(after == (jsb_records[axis][counter].cycle > cm_trigger_cycle), $sformatf(
+        check(after == (sent.cycle > cm_trigger_cycle), $sformatf(
               "%s: slot %0d: record of cycle %0d on the wrong side of the trigger at %0d", label,
-              slot, jsb_records[axis][counter].cycle, cm_trigger_cycle));
+              slot, sent.cycle, cm_trigger_cycle));
       end
       if (!after) before_trigger++;
     end
-    if (seen[axis]) begin
-      check(counter == ((previous[axis] + 1) & 16'hffff), $sformatf(
-            "%s: axis %0d: job %0d follows job %0d in the ring", label, axis, counter,
-            previous[axis]));
-    end else begin
-      ring_first[axis] = counter;
-    end
+    if (!seen[axis]) ring_first[axis] = counter;
     seen[axis] = 1'b1;
-    previous[axis] = counter;
     ring_last[axis] = counter;
     ring_records[axis]++;
   end
@@ -540,6 +551,9 @@ task automatic test_cap_read_race();
     if (slot < 0) slot += CAP_DEPTH;
     bus_read_raw(CAP_WINDOW_BASE + PADDR_W'(16 * slot + 4 * (reads % 4)), data, slverr);
     reads++;
+    // Back-to-back reads and the records keep a fixed phase, so a gap of 0 to 6 cycles moves
+    // the reads across the cycles in which records are taken.
+    wait_cycles(reads % 7);
     if (reads > 60000) begin
       check(1'b0, $sformatf("only %0d reads met a record write after %0d reads", cw_waited,
                             reads));

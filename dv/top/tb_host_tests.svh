@@ -526,12 +526,348 @@ task automatic test_reg_back_to_back();
   foreach (addrs[i]) bus_write(addrs[i], 32'h0);
 endtask
 
-// host reset alone: in the access phase, in traffic, and the first cycle after it
+// Transfers against the reset rules of the specification (Host interface, APB transfers and
+// Resets), checked cycle by cycle at the pins. Everything is sampled on the rising edge, ahead
+// of the edge's own updates, so a sample is the value that the edge registers. The tests drive
+// the resets with nonblocking assignments on the falling edge.
+typedef enum int {
+  HX_HOST,
+  HX_CORE,
+  HX_WINDOW
+} hx_kind_e;
+
+typedef struct {
+  longint setup;
+  longint answer;
+  hx_kind_e kind;
+  bit write;
+  logic [PADDR_W-1:0] addr;
+  logic slverr;
+  logic [31:0] data;
+  logic [15:0] core_reset;
+  logic [15:0] host_reset;
+  bit requested;
+} hx_transfer_t;
+
+bit hx_on = 1'b0;
+bit hx_window_refused = 1'b1;
+longint hx_cycle = 0;
+int hx_checked;
+int hx_failures;
+bit hx_presetn_q = 1'b1;
+
+// host read-write registers the monitor follows, with their masks and reset values
+logic [31:0] hx_model[int];
+logic [31:0] hx_model_mask[int];
+logic [31:0] hx_model_reset[int];
+
+// the transfer in progress
+bit hx_active = 1'b0;
+hx_transfer_t hx_now;
+bit hx_decided;
+longint hx_end;
+bit hx_late;
+bit hx_error;
+bit hx_error_known;
+bit hx_data_known;
+logic [31:0] hx_data;
+longint hx_request;
+longint hx_answer;
+bit hx_answer_loose;
+hx_transfer_t hx_last;
+int hx_finished = 0;
+int hx_reset_met = 0;
+
+function automatic void hx_fail(input string message);
+  hx_failures++;
+  check(1'b0, $sformatf("transfer with setup cycle %0d (%s 0x%04h): %s", hx_now.setup,
+                        hx_now.write ? "write" : "read", hx_now.addr, message));
+endfunction
+
+function automatic void hx_follow(input logic [PADDR_W-1:0] addr, input logic [31:0] mask,
+                                  input logic [31:0] reset);
+  hx_model_mask[int'(addr)] = mask;
+  hx_model_reset[int'(addr)] = reset;
+endfunction
+
+// start following with the registers' present values, read over the bus
+task automatic hx_start();
+  foreach (hx_model_mask[addr]) begin
+    logic [31:0] data;
+    bus_read(PADDR_W'(addr), data);
+    hx_model[addr] = data & hx_model_mask[addr];
+  end
+  hx_checked = 0;
+  hx_failures = 0;
+  hx_on = 1'b1;
+endtask
+
+function automatic hx_kind_e hx_kind_of(input logic [PADDR_W-1:0] addr, input bit write);
+  foreach (reg_map[i]) begin
+    if (reg_map[i].addr == addr) return reg_map[i].core ? HX_CORE : HX_HOST;
+  end
+  if (addr >= CAP_WINDOW_BASE && addr < CAP_WINDOW_BASE + 14'h1000) begin
+    return write ? HX_CORE : HX_WINDOW;
+  end
+  return HX_HOST;
+endfunction
+
+always @(posedge clk) begin
+  hx_cycle++;
+  if (hx_on) begin
+    longint now;
+    now = hx_cycle;
+
+    // the response is zero outside its answer cycle, and never follows a host reset cycle
+    if (pready === 1'b1 && !(psel === 1'b1 && penable === 1'b1)) begin
+      check(1'b0, $sformatf("cycle %0d: PREADY high outside an access phase", now));
+    end
+    if (pready !== 1'b1 && (pslverr !== 1'b0 || prdata !== 32'h0)) begin
+      check(1'b0, $sformatf("cycle %0d: PSLVERR %b PRDATA %08h with PREADY low", now, pslverr,
+                            prdata));
+    end
+    if (!hx_presetn_q && pready === 1'b1) begin
+      check(1'b0, $sformatf("cycle %0d: PREADY high in the cycle after a host reset cycle", now));
+    end
+
+    if (psel === 1'b1 && penable === 1'b0) begin
+      if (hx_active) hx_fail($sformatf("a new setup cycle %0d before the answer", now));
+      hx_active = 1'b1;
+      hx_now.setup = now;
+      hx_now.write = pwrite;
+      hx_now.addr = paddr;
+      hx_now.kind = hx_kind_of(paddr, pwrite);
+      hx_now.core_reset = '0;
+      hx_now.host_reset = '0;
+      hx_now.requested = 1'b0;
+      hx_decided = 1'b0;
+      hx_end = -1;
+      hx_late = 1'b0;
+      hx_error_known = 1'b0;
+      hx_data_known = 1'b0;
+      hx_request = -1;
+      hx_answer = -1;
+      hx_answer_loose = 1'b0;
+    end
+
+    if (hx_active) begin
+      int offset;
+      offset = int'(now - hx_now.setup);
+      if (offset < 16) begin
+        hx_now.core_reset[offset] = !rst_n;
+        hx_now.host_reset[offset] = !presetn;
+      end
+      if (u_dut.cap_bus.read === 1'b1) hx_now.requested = 1'b1;
+
+      if (hx_now.kind != HX_WINDOW) begin
+        // a register access is decided in its setup cycle, or in the first access cycle after
+        // a host reset that covered it
+        if (!hx_decided && presetn === 1'b1) begin
+          int key;
+          key = int'(hx_now.addr);
+          hx_decided = 1'b1;
+          hx_end = now + 1;
+          hx_error = hx_now.kind == HX_CORE && rst_n !== 1'b1;
+          hx_error_known = 1'b1;
+          if (!hx_now.write) begin
+            hx_data_known = hx_error || hx_model.exists(key);
+            hx_data = hx_error ? 32'h0 : (hx_model.exists(key) ? hx_model[key] : 32'h0);
+          end else if (!hx_error && hx_model.exists(key)) begin
+            hx_model[key] = merge(hx_model[key], pwdata, pstrb, hx_model_mask[key]);
+          end
+        end
+      end else if (hx_end < 0) begin
+        // a window read: a core reset from the setup cycle to the buffer's answer ends it
+        // with PSLVERR in the next cycle
+        if (rst_n !== 1'b1 && (hx_answer < 0 || now <= hx_answer)) begin
+          hx_end = now + 1;
+          hx_error = 1'b1;
+          hx_error_known = 1'b1;
+          hx_data_known = 1'b1;
+          hx_data = 32'h0;
+        end else begin
+          // a host reset drops a read in flight
+          if (hx_request >= 0 && presetn !== 1'b1 && now > hx_request && now <= hx_answer) begin
+            hx_request = -1;
+            hx_answer = -1;
+          end
+          if (hx_request < 0 && presetn === 1'b1 && rst_n === 1'b1
+              && u_dut.cap_bus.busy !== 1'b1) begin
+            hx_request = now;
+            hx_answer = now + 2;
+            hx_answer_loose = u_dut.rec.valid === 1'b1;
+          end
+          if (hx_request >= 0 && now == hx_answer && !hx_answer_loose) begin
+            hx_end = now + 1;
+            hx_error = hx_window_refused;
+            hx_error_known = hx_window_refused;
+            hx_data_known = hx_window_refused;
+            hx_data = 32'h0;
+          end
+        end
+      end
+
+      if (pready === 1'b1) begin
+        hx_checked++;
+        if (hx_end != now && !(hx_answer_loose && now <= hx_answer + 2)) begin
+          hx_fail($sformatf("answered in cycle %0d, expected %0d", now, hx_end));
+        end else begin
+          if (hx_error_known && pslverr !== hx_error) begin
+            hx_fail($sformatf("PSLVERR %b, expected %b", pslverr, hx_error));
+          end
+          if (hx_data_known && !hx_now.write && prdata !== hx_data) begin
+            hx_fail($sformatf("PRDATA %08h, expected %08h", prdata, hx_data));
+          end
+        end
+        hx_now.answer = now;
+        hx_now.slverr = pslverr;
+        hx_now.data = prdata;
+        hx_last = hx_now;
+        hx_finished++;
+        if (hx_now.core_reset != 0 || hx_now.host_reset != 0) hx_reset_met++;
+        hx_active = 1'b0;
+      end else if (now == hx_end && !hx_late) begin
+        hx_late = 1'b1;
+        hx_fail($sformatf("PREADY low in cycle %0d, its answer cycle", now));
+      end
+    end
+
+    // a host reset returns the host registers to their reset values at the end of the cycle,
+    // and a core reset clears the axis enables
+    if (presetn !== 1'b1) begin
+      foreach (hx_model[addr]) hx_model[addr] = hx_model_reset[addr];
+    end
+    if (rst_n !== 1'b1) begin
+      for (int axis = 0; axis < NUM_AXES; axis++) begin
+        int key;
+        key = int'(axis_addr(axis, AX_CTRL));
+        if (hx_model.exists(key)) hx_model[key][AX_CTRL_ENABLE] = 1'b0;
+      end
+    end
+  end
+  hx_presetn_q = presetn;
+end
+
+// One transfer with a reset asserted in the cycles first to last, counted from its setup
+// cycle (negative: before it). Called right after a rising edge; the setup cycle is the one
+// that ends at the next rising edge when first is not negative.
+task automatic hx_transfer(input bit host, input int first, input int last, input bit write,
+                           input logic [PADDR_W-1:0] addr, input logic [31:0] wdata,
+                           output logic [31:0] rdata, output logic slverr, input string label);
+  int finished;
+  if (first < 0) begin
+    @(negedge clk);
+    if (host) presetn <= 1'b0;
+    else rst_n <= 1'b0;
+    repeat (-first) @(posedge clk);
+  end
+  finished = hx_finished;
+  fork
+    bus_transfer(write, addr, wdata, 4'hf, rdata, slverr);
+    begin
+      for (int offset = 0; offset <= last + 1; offset++) begin
+        @(negedge clk);
+        if (host) presetn <= !(offset >= first && offset <= last);
+        else rst_n <= !(offset >= first && offset <= last);
+      end
+    end
+  join
+  @(negedge clk);
+
+  // the reset fell where it was meant to
+  check(hx_finished == finished + 1, $sformatf("%s: %0d transfers seen", label,
+                                               hx_finished - finished));
+  begin
+    logic [15:0] expected;
+    logic [15:0] seen;
+    int span;
+    expected = '0;
+    span = int'(hx_last.answer - hx_last.setup);
+    for (int offset = 0; offset <= span && offset < 16; offset++) begin
+      expected[offset] = offset >= first && offset <= last;
+    end
+    seen = host ? hx_last.host_reset : hx_last.core_reset;
+    check(seen == expected && hx_last.addr == addr, $sformatf(
+          "%s: reset in the cycles %b of the transfer, meant %b", label, seen, expected));
+  end
+  note($sformatf("%s: setup cycle %0d, answered %0d cycles later, PSLVERR %b, PRDATA %08h", label,
+                 hx_last.setup, hx_last.answer - hx_last.setup, hx_last.slverr, hx_last.data));
+  @(posedge clk);
+endtask
+
+// random back-to-back traffic on followed and core registers and the window, with pulses of one
+// reset at random cycles; the monitor checks every transfer
+task automatic hx_traffic(input bit host, input int transfers, input int pulses,
+                          input int shortest, output int in_reset);
+  int done;
+  int met;
+  done = 0;
+  met = hx_reset_met;
+  fork
+    begin
+      for (int step = 0; step < transfers; step++) begin
+        logic [PADDR_W-1:0] addr;
+        logic [31:0] data;
+        logic slverr;
+        bit write;
+        int pick;
+        pick = $urandom_range(0, 9);
+        write = 1'b0;
+        if (pick < 5) begin
+          addr = cfg_addr($urandom_range(0, 3), $urandom_range(CFG_SCHED_FIRST, CFG_SCHED_FIRST + 1));
+          write = $urandom_range(0, 1);
+        end else if (pick < 7) begin
+          addr = axis_addr($urandom_range(0, 3), AX_REF);
+          write = $urandom_range(0, 1);
+        end else if (pick < 9) begin
+          addr = status_addr($urandom_range(0, 3), $urandom_range(0, STATUS_WORDS - 1));
+        end else begin
+          addr = CAP_WINDOW_BASE + PADDR_W'(4 * $urandom_range(0, 1023));
+        end
+        bus_transfer(write, addr, $urandom, 4'hf, data, slverr);
+      end
+      done = 1;
+    end
+    begin
+      for (int pulse = 0; pulse < pulses && !done; pulse++) begin
+        wait_cycles($urandom_range(3, 60));
+        @(negedge clk);
+        if (host) presetn <= 1'b0;
+        else rst_n <= 1'b0;
+        repeat ($urandom_range(shortest, 4)) @(negedge clk);
+        if (host) presetn <= 1'b1;
+        else rst_n <= 1'b1;
+      end
+    end
+  join
+  @(negedge clk);
+  in_reset = hx_reset_met - met;
+  @(posedge clk);
+endtask
+
+// the registers the reset tests follow
+function automatic void hx_follow_registers();
+  hx_model.delete();
+  hx_model_mask.delete();
+  hx_model_reset.delete();
+  for (int axis = 0; axis < NUM_AXES; axis++) begin
+    hx_follow(axis_addr(axis, AX_REF), '1, 0);
+    hx_follow(axis_addr(axis, AX_CTRL), 32'h7f1, 0);
+    hx_follow(cfg_addr(axis, CFG_SCHED_FIRST), cfg_mask(CFG_SCHED_FIRST), 0);
+    hx_follow(cfg_addr(axis, CFG_SCHED_FIRST + 1), cfg_mask(CFG_SCHED_FIRST + 1), 0);
+  end
+  hx_follow(REG_SDM_DIV, 32'h3f, 20);
+endfunction
+
+// host reset alone: in the setup cycle, in the answer cycle, while a window read waits, in
+// the first cycle after it, and in traffic
 task automatic test_reset_host_mid();
   logic [31:0] data;
   logic slverr;
+  int in_reset;
 
-  // registers away from their reset values
+  build_reg_map();
+  hx_follow_registers();
   write_expect_ok(REG_SDM_DIV, 24, 4'hf, "SDM_DIV");
   write_expect_ok(axis_addr(1, AX_REF), 32'h1111_2222, 4'hf, "AX_REF");
   write_expect_ok(cfg_addr(2, 5), 32'h0000_0003, 4'hf, "CFG");
@@ -539,86 +875,88 @@ task automatic test_reset_host_mid();
   write_expect_ok(axis_addr(0, AX_IRQ_ENABLE), 32'h3f, 4'hf, "AX_IRQ_ENABLE");
   write_expect_ok(REG_GLB_IRQ_ENABLE, 32'h3, 4'hf, "GLB_IRQ_ENABLE");
   write_expect_ok(axis_addr(2, AX_CTRL), 32'h0000_00f0, 4'hf, "AX_CTRL");
+  hx_start();
 
-  // reset asserted in the access phase of a read
-  fork
-    bus_read_raw(axis_addr(1, AX_REF), data, slverr);
-    begin
-      @(posedge clk);
-      presetn <= 1'b0;
-      repeat (6) @(posedge clk);
-      check(pready === 1'b0, "PREADY high during host reset");
-      presetn <= 1'b1;
-    end
-  join
-  check(!slverr, "read across host reset answered PSLVERR");
-  check(data === 32'h0, $sformatf("read across host reset returned %08h, not the reset value", data
-        ));
-
-  // every register is back at its reset value
+  // in the setup cycle: the read is decided one cycle after the reset, on reset values
+  hx_transfer(1'b1, 0, 0, 1'b0, axis_addr(1, AX_REF), 0, data, slverr, "read, reset in setup");
+  check(!slverr && data == 32'h0 && hx_last.answer - hx_last.setup == 2, $sformatf(
+        "read with host reset in its setup cycle: %08h err %b after %0d cycles", data, slverr,
+        hx_last.answer - hx_last.setup));
   check_reset_values(1'b1);
 
-  // a write across the reset takes effect after it
-  fork
-    bus_write_raw(axis_addr(2, AX_REF), 32'h3333_4444, slverr);
-    begin
-      @(posedge clk);
-      presetn <= 1'b0;
-      repeat (5) @(posedge clk);
-      presetn <= 1'b1;
-    end
-  join
-  check(!slverr, "write across host reset answered PSLVERR");
-  read_expect(axis_addr(2, AX_REF), 32'h3333_4444, '1, "write across host reset");
+  // a longer reset from the setup cycle; the answer comes one cycle after it ends
+  write_expect_ok(axis_addr(1, AX_REF), 32'h1212_3434, 4'hf, "AX_REF");
+  hx_transfer(1'b1, 0, 3, 1'b0, axis_addr(1, AX_REF), 0, data, slverr, "read, reset from setup");
+  check(!slverr && data == 32'h0 && hx_last.answer - hx_last.setup == 5, $sformatf(
+        "read with host reset over cycles 0 to 3: %08h err %b after %0d cycles", data, slverr,
+        hx_last.answer - hx_last.setup));
 
-  // access in the first cycle after the reset ends
-  presetn <= 1'b0;
-  wait_cycles(4);
-  presetn <= 1'b1;
-  bus_read_raw(REG_ID, data, slverr);
-  check(!slverr && data === SID_ID_VALUE, $sformatf(
-        "first access after host reset: %08h err %0b", data, slverr));
+  // a write decided after the reset survives it
+  hx_transfer(1'b1, 0, 1, 1'b1, axis_addr(2, AX_REF), 32'h3333_4444, data, slverr,
+              "write, reset in setup");
+  check(!slverr, "write with host reset in its setup cycle answered PSLVERR");
+  read_expect(axis_addr(2, AX_REF), 32'h3333_4444, '1, "write decided after the host reset");
+
+  // a core word read across the reset is answered without error
+  hx_transfer(1'b1, 0, 0, 1'b0, status_addr(0, ST_SCHED_FIRST), 0, data, slverr,
+              "core read, reset in setup");
+  check(!slverr, "core read with host reset in its setup cycle answered PSLVERR");
+
+  // in the answer cycle: the response of the setup cycle, then the reset clears the register
   write_expect_ok(axis_addr(0, AX_REF), 32'h5555_6666, 4'hf, "AX_REF");
-  read_expect(axis_addr(0, AX_REF), 32'h5555_6666, '1, "AX_REF after host reset");
+  hx_transfer(1'b1, 1, 1, 1'b0, axis_addr(0, AX_REF), 0, data, slverr, "read, reset in answer");
+  check(!slverr && data == 32'h5555_6666 && hx_last.answer - hx_last.setup == 1, $sformatf(
+        "read with host reset in its answer cycle: %08h err %b after %0d cycles", data, slverr,
+        hx_last.answer - hx_last.setup));
+  read_expect(axis_addr(0, AX_REF), 32'h0, '1, "AX_REF after a reset in the answer cycle");
+  hx_transfer(1'b1, 1, 2, 1'b1, axis_addr(3, AX_REF), 32'h7777_8888, data, slverr,
+              "write, reset in answer");
+  check(!slverr && hx_last.answer - hx_last.setup == 1, "write with host reset in its answer cycle");
+  read_expect(axis_addr(3, AX_REF), 32'h0, '1, "a write before the host reset is cleared by it");
 
-  // first access is a write
-  presetn <= 1'b0;
-  wait_cycles(3);
-  presetn <= 1'b1;
-  write_expect_ok(cfg_addr(0, CFG_ENC_FIRST), 32'h0000_0400, 4'hf, "first write after reset");
-  read_expect(cfg_addr(0, CFG_ENC_FIRST), 32'h0000_0400 & cfg_mask(CFG_ENC_FIRST), '1,
-              "first write after reset");
+  // window reads: reset in the setup cycle, while the read waits, and in the answer cycle
+  for (int first = 0; first <= 3; first++) begin
+    hx_transfer(1'b1, first, first, 1'b0, CAP_WINDOW_BASE + 14'h40, 0, data, slverr,
+                $sformatf("window read, host reset in cycle %0d", first));
+    check(slverr === 1'b1 && data === 32'h0, "window read of an empty ring completed");
+  end
+  hx_transfer(1'b1, 1, 4, 1'b0, CAP_WINDOW_BASE + 14'h44, 0, data, slverr,
+              "window read, host reset in cycles 1 to 4");
 
-  // resets at random points of back-to-back traffic; every transfer completes
-  fork
-    begin
-      for (int step = 0; step < 300; step++) begin
-        logic [PADDR_W-1:0] addr;
-        addr = cfg_addr($urandom_range(0, 3), $urandom_range(CFG_SCHED_FIRST, CFG_SCHED_LAST));
-        bus_transfer(step[0], addr, $urandom, 4'hf, data, slverr);
-        check(!slverr, "non-core access around host reset answered PSLVERR");
-        check(step[0] || !$isunknown(data), "unknown read data around host reset");
-      end
-    end
-    begin
-      for (int pulse = 0; pulse < 8; pulse++) begin
-        wait_cycles($urandom_range(10, 120));
-        presetn <= 1'b0;
-        wait_cycles($urandom_range(1, 6));
-        presetn <= 1'b1;
-      end
-    end
-  join
+  // the first cycle after the reset: host registers at their reset values, writes taken
+  write_expect_ok(axis_addr(1, AX_REF), 32'h2222_1111, 4'hf, "AX_REF");
+  hx_transfer(1'b1, -4, -1, 1'b0, axis_addr(1, AX_REF), 0, data, slverr, "read after reset");
+  check(!slverr && data == 32'h0 && hx_last.answer - hx_last.setup == 1, $sformatf(
+        "first read after host reset: %08h err %b after %0d cycles", data, slverr,
+        hx_last.answer - hx_last.setup));
+  hx_transfer(1'b1, -3, -1, 1'b1, cfg_addr(0, CFG_SCHED_FIRST), 32'h0000_0005, data, slverr,
+              "write after reset");
+  check(!slverr, "first write after host reset answered PSLVERR");
+  read_expect(cfg_addr(0, CFG_SCHED_FIRST), 32'h5, cfg_mask(CFG_SCHED_FIRST),
+              "first write after host reset");
+  hx_transfer(1'b1, -2, -1, 1'b0, REG_SDM_DIV, 0, data, slverr, "SDM_DIV after reset");
+  check(!slverr && data == 32'd20, $sformatf("SDM_DIV %0d in the first cycle after reset", data));
+  hx_transfer(1'b1, -2, -1, 1'b0, CAP_WINDOW_BASE, 0, data, slverr, "window read after reset");
+
+  // mid-traffic
+  hx_traffic(1'b1, 400, 12, 1, in_reset);
   read_expect(REG_ID, SID_ID_VALUE, '1, "ID after traffic");
+  hx_on = 1'b0;
+  note($sformatf("%0d transfers checked against the reset rules, %0d of them in traffic met a host reset",
+                 hx_checked, in_reset));
+  check(in_reset >= 10, $sformatf("only %0d transfers in traffic met a host reset", in_reset));
 endtask
 
-// core reset alone: host registers kept but enables and commits, core accesses refused
+// core reset alone: in the setup cycle, in the answer cycle, while a window read waits, in
+// the first cycle after it, and in traffic. Every reset here lasts two cycles or more; the
+// one-cycle reset has its own test.
 task automatic test_reset_core_mid();
   logic [31:0] data;
   logic slverr;
-  int core_refused;
-  int straddled;
+  int in_reset;
 
+  build_reg_map();
+  hx_follow_registers();
   write_expect_ok(axis_addr(0, AX_CTRL), 32'h0000_01f1, 4'hf, "AX_CTRL");
   write_expect_ok(axis_addr(1, AX_CTRL), 32'h0000_0071, 4'hf, "AX_CTRL");
   write_expect_ok(axis_addr(1, AX_REF), 32'h0bad_0123, 4'hf, "AX_REF");
@@ -626,23 +964,30 @@ task automatic test_reset_core_mid();
   write_expect_ok(shadow_addr(2, PRM_KI_D), 32'h0002_0000, 4'hf, "PRM_SHADOW");
   write_expect_ok(REG_SDM_DIV, 32, 4'hf, "SDM_DIV");
   write_expect_ok(axis_addr(3, AX_IRQ_ENABLE), 32'h10, 4'hf, "AX_IRQ_ENABLE");
+  wait_cycles(2000);
+  hx_start();
 
-  // reset in the middle of a read of live status
-  fork
-    bus_read_raw(status_addr(0, ST_SCHED_FIRST), data, slverr);
-    begin
-      @(posedge clk);
-      rst_n <= 1'b0;
-      repeat (8) @(posedge clk);
-      rst_n <= 1'b1;
-    end
-  join
-  wait_cycles(10);
+  // in the setup cycle: core accesses refused and nothing written, the rest normal
+  hx_transfer(1'b0, -1, 0, 1'b0, axis_addr(0, AX_CMD), 0, data, slverr, "core read, reset in setup");
+  check(slverr === 1'b1 && data === 32'h0 && hx_last.answer - hx_last.setup == 1,
+        "core read with core reset in its setup cycle");
+  wait_cycles(2000);
+  hx_transfer(1'b0, 0, 1, 1'b1, axis_addr(2, AX_CMD), 32'h1 << AX_CMD_COMMIT, data, slverr,
+              "commit, reset in setup");
+  check(slverr === 1'b1, "commit write with core reset in its setup cycle was accepted");
+  read_expect(axis_addr(2, AX_CMD), 0, 32'h1 << AX_CMD_COMMIT, "COMMIT refused in core reset");
+  hx_transfer(1'b0, -3, 0, 1'b0, status_addr(1, ST_SCHED_FIRST), 0, data, slverr,
+              "core read in the last reset cycle");
+  check(slverr === 1'b1, "core read in the last cycle of a core reset completed");
+  hx_transfer(1'b0, 0, 1, 1'b0, axis_addr(1, AX_REF), 0, data, slverr, "host read, reset in setup");
+  check(!slverr && data == 32'h0bad_0123, "host read with core reset in its setup cycle");
+  hx_transfer(1'b0, -1, 0, 1'b1, axis_addr(1, AX_REF), 32'h0bad_4567, data, slverr,
+              "host write, reset in setup");
+  read_expect(axis_addr(1, AX_REF), 32'h0bad_4567, '1, "host write in core reset");
 
   // kept and cleared fields
   read_expect(axis_addr(0, AX_CTRL), 32'h0000_01f0, '1, "AX_CTRL after core reset");
   read_expect(axis_addr(1, AX_CTRL), 32'h0000_0070, '1, "AX_CTRL after core reset");
-  read_expect(axis_addr(1, AX_REF), 32'h0bad_0123, '1, "AX_REF after core reset");
   read_expect(cfg_addr(2, CFG_SCHED_FIRST), 32'h1 & cfg_mask(CFG_SCHED_FIRST), '1,
               "CFG after core reset");
   read_expect(shadow_addr(2, PRM_KI_D), 32'h0002_0000 & prm_mask(PRM_KI_D), '1,
@@ -650,75 +995,108 @@ task automatic test_reset_core_mid();
   read_expect(REG_SDM_DIV, 32, '1, "SDM_DIV after core reset");
   read_expect(axis_addr(3, AX_IRQ_ENABLE), 32'h10, '1, "AX_IRQ_ENABLE after core reset");
 
-  // the core reset wins over a commit write
+  // in the answer cycle: the response of the setup cycle; the reset then clears enables,
+  // commits and pulses
+  wait_cycles(2000);
+  hx_transfer(1'b0, 1, 2, 1'b0, axis_addr(0, AX_CMD), 0, data, slverr, "core read, reset in answer");
+  check(!slverr && data[AX_CMD_COEF_VALID] && hx_last.answer - hx_last.setup == 1, $sformatf(
+        "core read with core reset in its answer cycle: %08h err %b", data, slverr));
+  bus_read(axis_addr(0, AX_CMD), data);
+  check(!data[AX_CMD_COEF_VALID], "coefficients valid right after a core reset");
+  write_expect_ok(axis_addr(2, AX_CTRL), 32'h0000_00f0, 4'hf, "AX_CTRL");
+  hx_transfer(1'b0, 1, 2, 1'b1, axis_addr(2, AX_CTRL), 32'h0000_00f1, data, slverr,
+              "enable, reset in answer");
+  check(!slverr && hx_last.answer - hx_last.setup == 1, "enable write with core reset in its answer cycle");
+  read_expect(axis_addr(2, AX_CTRL), 32'h0000_00f0, '1, "the core reset clears the enable just written");
+  wait_cycles(2000);
   write_expect_ok(shadow_addr(2, PRM_KI_D), 32'h0003_0000, 4'hf, "PRM_SHADOW");
-  rst_n <= 1'b0;
-  wait_cycles(2);
-  bus_write_raw(axis_addr(2, AX_CMD), 32'h1 << AX_CMD_COMMIT, slverr);
-  check(slverr === 1'b1, "commit write in core reset was accepted");
-  core_accesses_in_reset();
-  rst_n <= 1'b1;
-  wait_cycles(1);
-  for (int axis = 0; axis < NUM_AXES; axis++) begin
-    read_expect(axis_addr(axis, AX_CMD), 0, 32'h1 << AX_CMD_COMMIT, "COMMIT after core reset");
+  hx_transfer(1'b0, 1, 3, 1'b1, axis_addr(2, AX_CMD), 32'h1 << AX_CMD_COMMIT, data, slverr,
+              "commit, reset in answer");
+  check(!slverr, "commit write with core reset in its answer cycle answered PSLVERR");
+  read_expect(axis_addr(2, AX_CMD), 0, 32'h1 << AX_CMD_COMMIT, "the core reset clears the commit");
+  read_expect(active_addr(2, PRM_KI_D), 32'h0, '1, "the active set after a cleared commit");
+  hx_transfer(1'b0, 1, 2, 1'b1, axis_addr(1, AX_REF), 32'h0bad_89ab, data, slverr,
+              "host write, reset in answer");
+  read_expect(axis_addr(1, AX_REF), 32'h0bad_89ab, '1, "host write before a core reset");
+
+  // window reads: reset from the setup cycle, from each cycle of the wait, and from the answer
+  // cycle
+  for (int first = 0; first <= 3; first++) begin
+    hx_transfer(1'b0, first, first + 1, 1'b0, CAP_WINDOW_BASE + 14'h80, 0, data, slverr,
+                $sformatf("window read, core reset from cycle %0d", first));
+    check(slverr === 1'b1 && data === 32'h0, "window read of an empty ring completed");
+    if (first == 0) check(!hx_last.requested, "window read requested in a core reset");
   end
-  read_expect(axis_addr(2, AX_CTRL), 32'h0, 32'h1, "ENABLE after core reset");
 
-  // access in the first cycle after the core reset ends
-  rst_n <= 1'b0;
-  wait_cycles(5);
-  rst_n <= 1'b1;
-  bus_read_raw(status_addr(1, 0), data, slverr);
-  check(!slverr, "first core read after core reset answered PSLVERR");
-  rst_n <= 1'b0;
-  wait_cycles(5);
-  rst_n <= 1'b1;
-  bus_write_raw(axis_addr(2, AX_CMD), 32'h1 << AX_CMD_COMMIT, slverr);
-  check(!slverr, "first commit after core reset answered PSLVERR");
-  wait_commit(2);
-  read_expect(active_addr(2, PRM_KI_D), 32'h0003_0000 & prm_mask(PRM_KI_D), '1,
-              "commit after core reset");
+  // the first cycle after the reset: the units' reset state, an ARM taken
+  hx_transfer(1'b0, -5, -1, 1'b0, axis_addr(0, AX_CMD), 0, data, slverr, "core read after reset");
+  check(!slverr && !data[AX_CMD_COEF_VALID], $sformatf(
+        "AX_CMD %08h err %b in the first cycle after core reset", data, slverr));
+  hx_transfer(1'b0, -5, -1, 1'b0, REG_CAP_STATUS, 0, data, slverr, "CAP_STATUS after reset");
+  check(!slverr && data == 32'h0, $sformatf("CAP_STATUS %08h in the first cycle after core reset",
+                                           data));
+  hx_transfer(1'b0, -5, -1, 1'b0, REG_PM_COUNT_BASE + PADDR_W'(4 * PM_COUNT_TOTAL), 0, data,
+              slverr, "PM_COUNT after reset");
+  check(!slverr && data == 32'h0, $sformatf("PM_COUNT TOTAL %0d in the first cycle after core reset",
+                                           data));
+  hx_transfer(1'b0, -5, -1, 1'b1, REG_CAP_CTRL, 32'h1 << CAP_CTRL_ARM, data, slverr,
+              "ARM after reset");
+  check(!slverr, "ARM in the first cycle after core reset answered PSLVERR");
+  bus_read(REG_CAP_STATUS, data);
+  check(data[1:0] == 2'(CAP_RUN), $sformatf("CAP_STATUS %08h after an ARM right after core reset",
+                                            data));
+  hx_transfer(1'b0, -5, -1, 1'b0, CAP_WINDOW_BASE + 14'h10, 0, data, slverr,
+              "window read after reset");
+  check(slverr === 1'b1 && hx_last.answer - hx_last.setup == 3, $sformatf(
+        "window read after core reset: err %b after %0d cycles", slverr,
+        hx_last.answer - hx_last.setup));
 
-  // core resets at random points of mixed traffic
-  core_refused = 0;
-  straddled = 0;
-  fork
-    begin
-      for (int step = 0; step < 400; step++) begin
-        logic [PADDR_W-1:0] addr;
-        bit core;
-        logic reset_at_setup;
-        logic reset_at_access;
-        core = step[0];
-        addr = core ? status_addr($urandom_range(0, 3), $urandom_range(0, 55)) :
-            cfg_addr($urandom_range(0, 3), $urandom_range(CFG_SCHED_FIRST, CFG_SCHED_LAST));
-        reset_at_setup = rst_n;
-        bus_transfer(!core && step[1], addr, $urandom, 4'hf, data, slverr);
-        reset_at_access = rst_n;
-        if (!core) begin
-          check(!slverr, "non-core access in core reset answered PSLVERR");
-        end else if (reset_at_setup === 1'b0 && reset_at_access === 1'b0) begin
-          check(slverr === 1'b1, "core access in core reset completed");
-          core_refused++;
-        end else if (reset_at_setup === 1'b1 && reset_at_access === 1'b1) begin
-          check(!slverr, "core access out of core reset answered PSLVERR");
-        end else begin
-          straddled++;
-        end
-      end
-    end
-    begin
-      for (int pulse = 0; pulse < 10; pulse++) begin
-        wait_cycles($urandom_range(20, 120));
-        rst_n <= 1'b0;
-        wait_cycles($urandom_range(2, 12));
-        rst_n <= 1'b1;
-      end
-    end
-  join
-  note($sformatf(
-       "%0d core accesses refused in reset, %0d straddled its edge", core_refused, straddled));
-  check(core_refused > 0, "no core access fell inside a core reset");
+  // mid-traffic
+  hx_traffic(1'b0, 500, 14, 2, in_reset);
+  hx_on = 1'b0;
+  note($sformatf("%0d transfers checked against the reset rules, %0d of them in traffic met a core reset",
+                 hx_checked, in_reset));
+  check(in_reset >= 10, $sformatf("only %0d transfers in traffic met a core reset", in_reset));
+endtask
+
+// core resets of one cycle: in the setup cycle, in the answer cycle, in each cycle of a window
+// read's wait, just before a transfer, and in traffic
+task automatic test_reset_core_short();
+  logic [31:0] data;
+  logic slverr;
+  int in_reset;
+
+  build_reg_map();
+  hx_follow_registers();
+  write_expect_ok(axis_addr(1, AX_REF), 32'h0bad_0123, 4'hf, "AX_REF");
+  write_expect_ok(axis_addr(0, AX_CTRL), 32'h0000_00f0, 4'hf, "AX_CTRL");
+
+  // the modulator clock pins of axis 1 run, so a reset may end one of their pulses
+  write_expect_ok(axis_addr(1, AX_CTRL), 32'h0000_00f1, 4'hf, "AX_CTRL");
+  wait_cycles(2000);
+  hx_start();
+  hx_transfer(1'b0, 0, 0, 1'b0, axis_addr(0, AX_CMD), 0, data, slverr, "core read, reset in setup");
+  check(slverr === 1'b1 && data === 32'h0, "core read with a one-cycle core reset in its setup cycle");
+  hx_transfer(1'b0, 0, 0, 1'b0, axis_addr(1, AX_REF), 0, data, slverr, "host read, reset in setup");
+  check(!slverr && data == 32'h0bad_0123, "host read with a one-cycle core reset in its setup cycle");
+  wait_cycles(2000);
+  hx_transfer(1'b0, 1, 1, 1'b0, axis_addr(0, AX_CMD), 0, data, slverr, "core read, reset in answer");
+  check(!slverr && data[AX_CMD_COEF_VALID], $sformatf(
+        "core read with a one-cycle core reset in its answer cycle: %08h err %b", data, slverr));
+  hx_transfer(1'b0, 1, 1, 1'b1, axis_addr(0, AX_CTRL), 32'h0000_00f1, data, slverr,
+              "enable, reset in answer");
+  read_expect(axis_addr(0, AX_CTRL), 32'h0000_00f0, '1, "the core reset clears the enable just written");
+  for (int first = 0; first <= 3; first++) begin
+    hx_transfer(1'b0, first, first, 1'b0, CAP_WINDOW_BASE + 14'hc0, 0, data, slverr,
+                $sformatf("window read, core reset in cycle %0d", first));
+  end
+  hx_transfer(1'b0, -1, -1, 1'b0, REG_CAP_STATUS, 0, data, slverr, "CAP_STATUS after reset");
+  check(!slverr && data == 32'h0, $sformatf("CAP_STATUS %08h after a one-cycle core reset", data));
+  hx_traffic(1'b0, 300, 12, 1, in_reset);
+  hx_on = 1'b0;
+  note($sformatf("%0d transfers checked against the reset rules, %0d of them in traffic met a core reset",
+                 hx_checked, in_reset));
+  check(in_reset >= 8, $sformatf("only %0d transfers in traffic met a core reset", in_reset));
 endtask
 
 // from a random start state both resets bring every output to a known safe value

@@ -747,8 +747,23 @@ task automatic test_pi_to_hyst();
   check(u_driver.violations(0) == 0, "gate driver violations");
 endtask
 
+// the sample of the first deadbeat job after a change of law on axis 0
+localparam real HYST_CHANGE_SHARE = 0.02;
+bit hyst_change_watch = 1'b0;
+int hyst_change_sample = -1;
+
+always @(negedge clk) begin
+  if (hyst_change_watch && u_dut.job.issue === 1'b1 && u_dut.job.kind == JOB_CONTROL
+      && u_dut.job.axis == 0 && u_dut.job.law == LAW_DEADBEAT) begin
+    hyst_change_sample = vertex_q[0].size() - 1;
+    hyst_change_watch  = 1'b0;
+  end
+end
+
 // hysteresis to deadbeat on a matched plant: the first deadbeat job predicts with the
-// voltage applied under hysteresis, so the step still lands in two samples
+// voltage applied under hysteresis, so the step still lands in two samples, and the change
+// is bumpless: from the third sample after it iq is within 2% of the reference, and on the
+// way it stays within 2% of the band from the current at the change to the reference
 task automatic test_hyst_to_deadbeat();
   axis_setup_t setup;
   hyst_setup_t hs;
@@ -774,10 +789,14 @@ task automatic test_hyst_to_deadbeat();
   wait_compares(0);
   step_index = vertex_q[0].size();
   change = cycle;
+  hyst_change_sample = -1;
+  hyst_change_watch = 1'b1;
   hyst_commit_law(0, LAW_DEADBEAT);
   wait_commit_bus(0);
   hyst_check_deadbeat_start(setup, change, 0.25);
   wait_vertices(0, step_index + 14);
+  check(hyst_change_sample >= 0, "hysteresis to deadbeat: no deadbeat job seen");
+  if (hyst_change_sample >= 0) hyst_check_bumpless(hyst_change_sample, 0.25);
   note($sformatf("hysteresis to deadbeat: iq at carrier points from the change: %.4f %.4f %.4f %.4f",
                  vertex_q[0][step_index], vertex_q[0][step_index+1], vertex_q[0][step_index+2],
                  vertex_q[0][step_index+3]));
@@ -792,6 +811,44 @@ endtask
 // interval under hysteresis. The deadbeat law of the specification (speed zero, the rotor
 // stands) is evaluated on the job's own currents and V with U rebuilt from the gates, and
 // with U = 0 to show that the two can be told apart.
+// iq at the carrier points from the sample of the first job after a change of law: within
+// the share of the reference from the third sample on, and never further than that share
+// outside the band from the current at the change to the reference
+task automatic hyst_check_bumpless(input int change_sample, input real iq_ref);
+  localparam int SAMPLES = 12;
+  real allowed;
+  real low;
+  real high;
+  real worst_band;
+  real worst_settled;
+  string line;
+  wait_vertices(0, change_sample + SAMPLES);
+  allowed = HYST_CHANGE_SHARE * magnitude_of(iq_ref);
+  low = vertex_q[0][change_sample] < iq_ref ? vertex_q[0][change_sample] : iq_ref;
+  high = vertex_q[0][change_sample] < iq_ref ? iq_ref : vertex_q[0][change_sample];
+  worst_band = 0.0;
+  worst_settled = 0.0;
+  line = "";
+  for (int k = 0; k < SAMPLES; k++) begin
+    real iq;
+    real outside;
+    iq = vertex_q[0][change_sample+k];
+    line = {line, $sformatf(" %.4f", iq)};
+    outside = iq < low ? low - iq : (iq > high ? iq - high : 0.0);
+    if (outside > worst_band) worst_band = outside;
+    if (k >= 3 && magnitude_of(iq - iq_ref) > worst_settled) worst_settled = magnitude_of(iq - iq_ref);
+  end
+  note($sformatf(
+       "hysteresis to deadbeat: iq at carrier points from the first deadbeat sample:%s; furthest outside the band %.4f to %.4f by %.4f, furthest from the reference from the third sample %.4f (each limit %.4f)",
+       line, low, high, worst_band, worst_settled, allowed));
+  check(worst_settled <= allowed, $sformatf(
+        "hysteresis to deadbeat: iq %.4f off the reference %.4f from the third sample after the change",
+        worst_settled, iq_ref));
+  check(worst_band <= allowed, $sformatf(
+        "hysteresis to deadbeat: iq %.4f outside the band %.4f to %.4f on the way", worst_band, low,
+        high));
+endtask
+
 task automatic hyst_check_deadbeat_start(input axis_setup_t setup, input longint since,
                                          input real iq_ref);
   logic [31:0] count;
@@ -947,6 +1004,9 @@ task automatic test_hyst_load();
     setups[i].phase = 500 * i;
   end
   setups[0] = hyst_axis_setup(LAW_HYST_VAR);
+  // the bring-up waits out the speed timeout of axis 0, and the deadbeat axes' shorter one
+  // leaves every rotor stopped just the same
+  setups[0].speed_timeout = setups[1].speed_timeout;
   hs = hyst_default(LAW_HYST_VAR);
   hs.dwell = 0;
   hs.rate_period = 0;

@@ -1,8 +1,8 @@
 // Job scoreboard on the interfaces of the top: the job interface at issue, the active and
 // shadow sets two cycles later (the datapath reads the active set from cycle 2 of a job),
 // the voltage reference and the record interface at done. Every job is run through the reference model in
-// order, and every record is checked against it. The capture tests then compare the
-// captured records with the records seen here, keyed by axis and loop counter.
+// order, and every record is checked against it. The capture tests then match the
+// captured records with the records kept here (sid_record_board_pkg).
 // Everything is sampled on the falling edge, away from the edges at which the design and
 // the testbench drive.
 
@@ -16,12 +16,6 @@ typedef struct {
   sid_prm_words_t prm;
   sid_prm_words_t shadow;
 } jsb_job_t;
-
-typedef struct {
-  longint cycle;
-  logic [CAP_RECORD_W-1:0] data;
-  int unsigned epoch;
-} jsb_record_t;
 
 sid_ref_pkg::sid_ref_model jsb_model = new();
 bit jsb_on = 1'b0;
@@ -53,8 +47,8 @@ bit jsb_counter_seen[NUM_AXES];
 real jsb_worst_current;
 real jsb_worst_voltage;
 
-// records by axis and loop counter, newest kept
-jsb_record_t jsb_records[NUM_AXES][int];
+// every record sent, for the match of capture ring reads
+sid_record_board_pkg::sid_record_board jsb_board = new();
 
 // scheduler and protection events
 longint jsb_apply_cycles[NUM_AXES][$];
@@ -92,7 +86,7 @@ function automatic void jsb_start();
   jsb_model.reset();
   jsb_running_valid = 1'b0;
   jsb_prm_wait = -1;
-  for (int axis = 0; axis < NUM_AXES; axis++) jsb_records[axis].delete();
+  jsb_board.clear();
   jsb_on = 1'b1;
 endfunction
 
@@ -304,17 +298,13 @@ always @(negedge clk) begin
 
     // record of the running job
     if (u_dut.rec.valid === 1'b1) begin
-      jsb_record_t entry;
       int axis;
       axis = int'(u_dut.rec.data[97:96]);
       if (!jsb_running_valid || jsb_running.job.kind != JOB_CONTROL || jsb_prm_wait >= 0) begin
         jsb_fail($sformatf("record for axis %0d without a running control job", axis));
       end else begin
         jsb_recorded[axis]++;
-        entry.cycle = cycle;
-        entry.data = u_dut.rec.data;
-        entry.epoch = jsb_epoch;
-        jsb_records[axis][int'(u_dut.rec.data[127:112])] = entry;
+        jsb_board.add(u_dut.rec.data, cycle, jsb_epoch);
         jsb_score(jsb_running, u_dut.rec.data);
         jsb_running_scored = 1'b1;
       end

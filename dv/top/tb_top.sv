@@ -34,6 +34,69 @@ module tb_top;
   logic [NUM_GATES-1:0] gate;
   logic [NUM_IRQ-1:0] irq;
 
+`ifdef SID_GATE_LEVEL
+  // The netlist drives the pins. The RTL runs beside it on the same inputs, so that the
+  // monitors and checkers that read the design's interfaces read the RTL, and every output
+  // of the two is compared in every cycle.
+  logic [31:0] rtl_prdata;
+  logic rtl_pready;
+  logic rtl_pslverr;
+  logic [NUM_CH-1:0] rtl_sd_clk;
+  logic [NUM_GATES-1:0] rtl_gate;
+  logic [NUM_IRQ-1:0] rtl_irq;
+
+  sid_foc_top_netlist u_netlist (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .presetn_i(presetn),
+      .paddr_i(paddr),
+      .psel_i(psel),
+      .penable_i(penable),
+      .pwrite_i(pwrite),
+      .pwdata_i(pwdata),
+      .pstrb_i(pstrb),
+      .pprot_i(pprot),
+      .prdata_o(prdata),
+      .pready_o(pready),
+      .pslverr_o(pslverr),
+      .sd_clk_o(sd_clk),
+      .sd_clk_ret_i(sd_clk_ret),
+      .sd_data_i(sd_data),
+      .enc_a_i(enc_a),
+      .enc_b_i(enc_b),
+      .enc_z_i(enc_z),
+      .hall_i(hall),
+      .drv_fault_ni(drv_fault_n),
+      .gate_o(gate),
+      .irq_o(irq)
+  );
+
+  sid_foc_top u_dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .presetn_i(presetn),
+      .paddr_i(paddr),
+      .psel_i(psel),
+      .penable_i(penable),
+      .pwrite_i(pwrite),
+      .pwdata_i(pwdata),
+      .pstrb_i(pstrb),
+      .pprot_i(pprot),
+      .prdata_o(rtl_prdata),
+      .pready_o(rtl_pready),
+      .pslverr_o(rtl_pslverr),
+      .sd_clk_o(rtl_sd_clk),
+      .sd_clk_ret_i(sd_clk_ret),
+      .sd_data_i(sd_data),
+      .enc_a_i(enc_a),
+      .enc_b_i(enc_b),
+      .enc_z_i(enc_z),
+      .hall_i(hall),
+      .drv_fault_ni(drv_fault_n),
+      .gate_o(rtl_gate),
+      .irq_o(rtl_irq)
+  );
+`else
   sid_foc_top u_dut (
       .clk_i(clk),
       .rst_ni(rst_n),
@@ -59,6 +122,7 @@ module tb_top;
       .gate_o(gate),
       .irq_o(irq)
   );
+`endif
 
   // host
   sid_apb_master #(
@@ -120,6 +184,78 @@ module tb_top;
       .psel_i(psel),
       .penable_i(penable),
       .pwrite_i(pwrite)
+  );
+
+  // cover points of the control rows of the test plan
+  sid_cover_control u_cover_control (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .job_issue_i(u_dut.job.issue),
+      .job_kind_i(u_dut.job.kind),
+      .job_axis_i(u_dut.job.axis),
+      .job_law_i(u_dut.job.law),
+      .job_done_i(u_dut.job.done),
+      .ref_dq_i(u_dut.cfg.ref_dq),
+      .prm_i(u_dut.cfg.prm),
+      .cfg_i(u_dut.cfg.cfg),
+      .commit_pending_i(u_dut.cfg.commit_pending),
+      .angle_src_i(u_dut.cfg.angle_src),
+      .sdm_div_i(u_dut.cfg.sdm_div),
+      .evt_index_i(u_dut.cfg.evt_index),
+      .dp_status_i(u_dut.cfg.dp_status),
+      .enc_status_i(u_dut.cfg.enc_status),
+      .sample_event_i(u_dut.events.sample_event),
+      .job_event_i(u_dut.events.job_event),
+      .load_point_i(u_dut.events.load_point),
+      .request_i(u_dut.gate.request),
+      .running_i(u_dut.gate.running),
+      .dead_high_i(u_dut.gate.dead_high),
+      .dead_low_i(u_dut.gate.dead_low),
+      .tripped_i(u_dut.trip.tripped),
+      .override_i(u_dut.trip.override),
+      .hyst_active_i(u_dut.sw.hyst_active),
+      .en_dp_i(u_dut.pm.en_dp)
+  );
+
+  // cover points of the protection, scheduler, capture, park and reset rows of the test plan
+  sid_cover_system u_cover_system (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .presetn_i(presetn),
+      .psel_i(psel),
+      .gate_i(gate),
+      .drv_fault_ni(drv_fault_n),
+      .axis_enable_i(u_dut.cfg.axis_enable),
+      .safe_state_i(u_dut.cfg.safe_state),
+      .rearm_i(u_dut.cfg.rearm),
+      .cfg_i(u_dut.cfg.cfg),
+      .prm_i(u_dut.cfg.prm),
+      .coef_valid_i(u_dut.cfg.coef_valid),
+      .prot_status_i(u_dut.cfg.prot_status),
+      .sched_status_i(u_dut.cfg.sched_status),
+      .hyst_status_i(u_dut.cfg.hyst_status),
+      .cap_trigger_sw_i(u_dut.cfg.cap_trigger_sw),
+      .cap_status_i(u_dut.cfg.cap_status),
+      .tripped_i(u_dut.trip.tripped),
+      .missed_i(u_dut.fault.missed),
+      .over_high_i(u_dut.comp.over_high),
+      .under_low_i(u_dut.comp.under_low),
+      .running_i(u_dut.gate.running),
+      .dead_high_i(u_dut.gate.dead_high),
+      .dead_low_i(u_dut.gate.dead_low),
+      .job_issue_i(u_dut.job.issue),
+      .job_kind_i(u_dut.job.kind),
+      .job_axis_i(u_dut.job.axis),
+      .job_event_i(u_dut.events.job_event),
+      .deadline_i(u_dut.events.deadline),
+      .compares_ready_i(u_dut.events.compares_ready),
+      .sw_valid_i(u_dut.sw.valid),
+      .sw_state_i(u_dut.sw.state),
+      .hyst_active_i(u_dut.sw.hyst_active),
+      .parked_i(u_dut.pm.parked),
+      .cap_read_i(u_dut.cap_bus.read),
+      .cap_done_i(u_dut.cap_bus.done),
+      .cap_error_i(u_dut.cap_bus.error)
   );
 
   // per axis: plant, modulators, encoder
@@ -186,6 +322,26 @@ module tb_top;
       $display("%t ERROR %s: %s", $realtime, test_name, message);
     end
   endfunction
+
+`ifdef SID_GATE_LEVEL
+  // outputs of netlist and RTL, wherever the RTL's are known
+  function automatic bit same_where_known(input logic [31:0] rtl_value, input logic [31:0] value);
+    for (int i = 0; i < 32; i++) begin
+      if (!$isunknown(rtl_value[i]) && value[i] !== rtl_value[i]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  always @(negedge clk) begin
+    check(same_where_known(rtl_prdata, prdata) && same_where_known(32'(rtl_pready), 32'(pready))
+          && same_where_known(32'(rtl_pslverr), 32'(pslverr))
+          && same_where_known(32'(rtl_sd_clk), 32'(sd_clk))
+          && same_where_known(32'(rtl_gate), 32'(gate)) && same_where_known(32'(rtl_irq), 32'(irq)),
+          $sformatf("netlist outputs differ from the RTL: prdata %h/%h pready %b/%b pslverr %b/%b sd_clk %h/%h gate %h/%h irq %h/%h",
+                    prdata, rtl_prdata, pready, rtl_pready, pslverr, rtl_pslverr, sd_clk, rtl_sd_clk,
+                    gate, rtl_gate, irq, rtl_irq));
+  end
+`endif
 
   function automatic void note(input string message);
     $display("%t %s: %s", $realtime, test_name, message);
@@ -345,6 +501,9 @@ module tb_top;
   `include "tb_hyst_tests.svh"
   `include "tb_cap_tests.svh"
   `include "tb_corner_tests.svh"
+  `include "tb_sched_tests.svh"
+  `include "tb_plan_control_tests.svh"
+  `include "tb_plan_system_tests.svh"
 
   initial begin
     rst_n   = 1'b0;
@@ -376,6 +535,7 @@ module tb_top;
   `SID_TEST("reg_irq", test_reg_irq())
   `SID_TEST("reset_host_mid", test_reset_host_mid())
   `SID_TEST("reset_core_mid", test_reset_core_mid())
+  `SID_TEST("reset_core_short", test_reset_core_short())
   `SID_TEST("random_init", test_random_init())
   `SID_TEST("pi_step", test_pi_step())
   `SID_TEST("four_axis", test_four_axis())

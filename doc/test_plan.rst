@@ -1,0 +1,558 @@
+=======================
+Siderite-FOC test plan
+=======================
+
+Siderite-FOC is verified against the interface specification by unit testbenches, a top-level
+testbench and formal proofs. The top-level testbench (``tb_top``) drives ``sid_foc_top`` through its
+pins: an APB master with a protocol checker, a plant and four sigma-delta modulators per axis, an
+encoder and Hall model, and a gate-driver model that checks dead time and shoot-through in every
+cycle. A job scoreboard runs every control job through a reference model of the specification and
+checks its record. Every test of ``dv/tests.txt`` runs on the simulator and on Verilator, and a test
+that fails on one of them fails.
+
+Each row below names a feature, corner case or invariant of the specification, the tests that
+exercise it and check its outcome, and the cover point that shows the case happened in a run. A row
+that only a proof shows names the ``make`` target of the proof and its property.
+
+Cover points
+============
+
+A cover point is a labelled concurrent ``cover property`` in a testbench monitor or a bound checker.
+The monitors of the plan are ``sid_cover_control`` and ``sid_cover_system`` in ``dv/bfm``, which are
+instantiated in ``tb_top`` and watch the pins and the interface instances of the top level. Labels
+have the form ``cover_<area>_<case>``, with the area tag of the row in lower case. Older points keep
+their labels.
+
+``make coverage-report`` reads the points from the Verilator coverage data of a ``COVERAGE=1 make
+test`` run and lists every point with its hit count and the tests that hit it. The report fails when
+a point has no hit or was not built, when the plan names a point that no source declares, or when a
+declared point is missing from the plan, in the same way as it fails for line or branch coverage
+below 90%.
+
+Some points use a count of their own. A law change is in the middle of a current step when the first
+job under the new law is among the first 8 control jobs of its axis after a change of AX_REF. A count
+is at the highest encoder rate when it came at most GLITCH + 2 cycles after the count before it (the
+limit is one count per GLITCH + 1 cycles). A leg is at 0% (100%) when its low (high) side alone has
+been requested for a whole carrier period of 2P cycles while the gates run under a compare law
+without override, with both dead times and MIN_PULSE not zero.
+
+Law changes
+===========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 40 25 25
+
+   * - Row
+     - Feature or case
+     - Tests
+     - Cover point or proof
+   * - LAW-1
+     - PI to deadbeat in the middle of a PI step: the first deadbeat job follows the law from the
+       last PI voltage and the step lands in two samples.
+     - ``top_deadbeat_law_change``
+     - ``cover_law_pi_to_deadbeat``
+   * - LAW-2
+     - Deadbeat to PI in the middle of a deadbeat step: the first PI job applies the last deadbeat
+       voltage, and the loop settles within the PI step bound.
+     - ``top_deadbeat_law_change``
+     - ``cover_law_deadbeat_to_pi``
+   * - LAW-3
+     - PI to hysteresis in the middle of a step: the states take over at the load point of the
+       first hysteresis reference, and the current stays within the hysteresis bound.
+     - ``top_hyst_from_pi``
+     - ``cover_law_pi_to_hyst``
+   * - LAW-4
+     - Hysteresis to PI in the middle of a step: the PI law starts from the voltage applied under
+       hysteresis.
+     - ``top_hyst_to_pi``
+     - ``cover_law_hyst_to_pi``
+   * - LAW-5
+     - Deadbeat to hysteresis in the middle of a deadbeat step: the states take over at the load
+       point of the first hysteresis reference, and the current stays within the hysteresis bound.
+     - ``top_plan_deadbeat_to_hyst``
+     - ``cover_law_deadbeat_to_hyst``
+   * - LAW-6
+     - Hysteresis to deadbeat in the middle of a step: the first deadbeat job predicts with the
+       voltage applied under hysteresis.
+     - ``top_hyst_to_deadbeat``
+     - ``cover_law_hyst_to_deadbeat``
+
+Duty limits and voltage circle
+==============================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 40 25 25
+
+   * - Row
+     - Feature or case
+     - Tests
+     - Cover point or proof
+   * - PWM-1
+     - Leg a held at 0% and at 100% for a carrier period with dead time and minimum pulse set. On
+       times match the compares of the reference stage and no pulse is shorter than MIN_PULSE.
+     - ``top_plan_duty_every_leg``, ``top_duty_limits``, ``pwm``
+     - ``cover_pwm_zero_leg_a``, ``cover_pwm_full_leg_a``
+   * - PWM-2
+     - Leg b, as PWM-1.
+     - ``top_plan_duty_every_leg``, ``top_duty_limits``, ``pwm``
+     - ``cover_pwm_zero_leg_b``, ``cover_pwm_full_leg_b``
+   * - PWM-3
+     - Leg c, as PWM-1.
+     - ``top_plan_duty_every_leg``, ``top_duty_limits``, ``pwm``
+     - ``cover_pwm_zero_leg_c``, ``cover_pwm_full_leg_c``
+   * - SAT-1
+     - PI on the voltage circle: the command is limited to the circle, the limit flag is set and
+       back-calculation holds the integrators.
+     - ``top_vlimit_sat``, ``dp``
+     - ``cover_sat_pi``
+   * - SAT-2
+     - Deadbeat on the voltage circle: the limited voltage is applied and predicted with, and the
+       current reaches the reference without overshoot.
+     - ``top_deadbeat_vlimit_sat``, ``dp_deadbeat``
+     - ``cover_sat_deadbeat``
+
+Changes while running
+=====================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 40 25 25
+
+   * - Row
+     - Feature or case
+     - Tests
+     - Cover point or proof
+   * - CFG-1
+     - OSR changed while the gates run: the channels settle again and the loop holds its reference.
+     - ``top_osr_period_change``, ``top_deadbeat_osr_period``, ``sdm_relock_osr``
+     - ``cover_cfg_osr_running``
+   * - CFG-2
+     - Carrier period changed by a commit while the gates run, at every operating point, with no
+       dead-time violation and no pulse below the minimum.
+     - ``top_osr_period_change``, ``top_pwm_change_period``, ``top_deadbeat_osr_period``
+     - ``cover_cfg_period_running``
+   * - CFG-3
+     - Modulator clock divider changed while the gates run: at most one lock loss per change, no
+       lock fault at a lock limit of 2, and the loop resumes on its reference.
+     - ``top_plan_divider_running``, ``sdm_relock_div``
+     - ``cover_cfg_divider_running``
+
+Trips in corners
+================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 40 25 25
+
+   * - Row
+     - Feature or case
+     - Tests
+     - Cover point or proof
+   * - TCO-1
+     - Trip while a commit is pending (during its preparation chunks) and in the cycles around its
+       apply: the gates are safe within the bound and the committed set applies once.
+     - ``top_corner_trip_commit``
+     - ``cover_tco_trip_commit``
+   * - TCO-2
+     - Trip while the datapath clock is gated, on every axis at once, and while parked.
+     - ``top_corner_trip_gated``
+     - ``cover_tco_trip_gated``
+   * - TCO-3
+     - Trip while the axis runs hysteresis: every gate safe within the trip bound.
+     - ``top_hyst_trip``
+     - ``cover_tco_trip_hyst``
+
+Angle sources
+=============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 40 25 25
+
+   * - Row
+     - Feature or case
+     - Tests
+     - Cover point or proof
+   * - ANG-1
+     - Encoder wrap forward at the highest count rate, with the Park and output angles of every job
+       checked against the rotor and no encoder error.
+     - ``top_corner_encoder_speed``
+     - ``cover_ang_wrap_forward``
+   * - ANG-2
+     - Encoder wrap backward at the highest count rate, as ANG-1, with a negative speed.
+     - ``top_plan_encoder_reverse``
+     - ``cover_ang_wrap_backward``
+   * - ANG-3
+     - Index captured at the highest count rate, forward and backward, one index per turn and the
+       deviation within one count.
+     - ``top_corner_encoder_speed``, ``top_plan_encoder_reverse``, ``angle``
+     - ``cover_ang_index_forward``, ``cover_ang_index_backward``
+   * - ANG-4
+     - Hall sensors as the angle source of a running loop, with the encoder turned away.
+     - ``top_corner_hall_loop``, ``angle``
+     - ``cover_ang_hall_loop``
+
+Load and sample modes
+=====================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 40 25 25
+
+   * - Row
+     - Feature or case
+     - Tests
+     - Cover point or proof
+   * - MOD-1
+     - Compares loaded at the zero vertex.
+     - ``top_pi_step``, ``top_duty_limits``
+     - ``cover_mod_load_zero``
+   * - MOD-2
+     - Compares loaded at the period vertex, one load point per carrier period.
+     - ``top_plan_load_period``
+     - ``cover_mod_load_period``
+   * - MOD-3
+     - Compares loaded at both vertices.
+     - ``top_sync_refresh``
+     - ``cover_mod_load_both``
+   * - MOD-4
+     - Compares loaded in the cycle after they are ready.
+     - ``top_async_refresh``, ``top_async_vertex``
+     - ``cover_mod_load_immediate``
+   * - MOD-5
+     - Sampling at the zero vertex.
+     - ``top_pi_step``
+     - ``cover_mod_sample_zero``
+   * - MOD-6
+     - Sampling at the period vertex, each event EVENT_DELAY after the load point of its vertex.
+     - ``top_plan_load_period``
+     - ``cover_mod_sample_period``
+   * - MOD-7
+     - Sampling at both vertices.
+     - ``top_sync_refresh``
+     - ``cover_mod_sample_both``
+   * - MOD-8
+     - Sampling four times per period (vertices and midpoints).
+     - ``top_hyst_track_lim``
+     - ``cover_mod_sample_quad``
+   * - MOD-9
+     - Jobs from the asynchronous loop timer, off the carrier points.
+     - ``top_async_refresh``, ``top_async_vertex``
+     - ``cover_mod_sample_timer``
+
+Host interface and sigma-delta bank
+===================================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 40 25 25
+
+   * - Row
+     - Feature or case
+     - Tests
+     - Cover point or proof
+   * - HST-1
+     - A capture window read waits with PREADY low and completes.
+     - ``top_cap_read_race``, ``top_cap_sw_trigger``
+     - ``cover_wait_state``
+   * - HST-2
+     - Back-to-back transfers with PSEL held high.
+     - ``top_reg_back_to_back``
+     - ``cover_back_to_back``
+   * - HST-3
+     - A transfer answered with PSLVERR.
+     - ``top_reg_errors``
+     - ``cover_error``
+   * - SDM-1
+     - Every channel of an axis settled at a forced decimation.
+     - ``sdm_settle3``, ``sdm_events_meet``
+     - ``c_locked_valid``
+   * - SDM-2
+     - Lock loss of an axis.
+     - ``sdm_relock_osr``, ``sdm_relock_period``, ``sdm_relock_div``
+     - ``c_lock_lost``
+   * - SDM-3
+     - A comparator over its high threshold.
+     - ``sdm_thresholds``
+     - ``c_over_high``
+
+Protection
+==========
+
+Every trip cause of the specification (Protection and gate stage, Trip causes) latches from the
+cycle after its live condition and holds until a re-arm finds its condition gone. The cover points
+of these rows and of the hysteresis, scheduler, capture, park, reset and invariant rows below are
+declared in ``dv/bfm/sid_cover_system.sv``, which watches the interfaces that the specification
+names inside the top and the pins. The trip points watch PROT_LATCHED of every axis on
+``cfg.prot_status``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 40 25 25
+
+   * - Row
+     - Feature or case
+     - Tests
+     - Cover point or proof
+   * - TRP-1
+     - A phase comparator above its HIGH threshold (CAUSE_CMP_HIGH0 to 2) latches its cause and
+       the high sides are off two cycles after the flag.
+     - ``top_sys_trip_thresholds``, ``top_sys_hyst_holds``, ``top_overcurrent_trip``,
+       ``top_hyst_trip``, ``prot``
+     - ``cover_trp_phase_over``
+   * - TRP-2
+     - A phase comparator below its LOW threshold (CAUSE_CMP_LOW0 to 2) latches its cause.
+     - ``top_sys_trip_thresholds``, ``prot``
+     - ``cover_trp_phase_under``
+   * - TRP-3
+     - DC-link over-voltage, the channel 3 comparator above HIGH (CAUSE_CMP_HIGH3), latches its
+       cause.
+     - ``top_sys_trip_thresholds``, ``prot``
+     - ``cover_trp_dc_over``
+   * - TRP-4
+     - DC-link under-voltage, the channel 3 comparator below LOW (CAUSE_CMP_LOW3), latches its
+       cause.
+     - ``top_sys_trip_thresholds``, ``prot``
+     - ``cover_trp_dc_under``
+   * - TRP-5
+     - A driver-fault pin latches CAUSE_DRV_FAULT of its leg after the two-flop synchronizer.
+     - ``top_sys_trip_sensors``, ``top_sys_cap_ring``, ``top_driver_fault_trip``, ``prot``
+     - ``cover_trp_driver``
+   * - TRP-6
+     - An encoder or Hall fault latches CAUSE_ENCODER.
+     - ``top_sys_trip_sensors``, ``top_encoder_fault_trip``, ``prot``
+     - ``cover_trp_encoder``
+   * - TRP-7
+     - A stuck modulator bit stream latches CAUSE_STUCK.
+     - ``top_sys_trip_sensors``, ``prot``
+     - ``cover_trp_stuck``
+   * - TRP-8
+     - A missing returned modulator clock latches CAUSE_CLK_MISSING.
+     - ``top_sys_trip_sensors``, ``prot``
+     - ``cover_trp_clock_missing``
+   * - TRP-9
+     - A run of lock losses of LOCK_LIMIT latches CAUSE_LOCK.
+     - ``top_sys_trip_sensors``, ``prot``
+     - ``cover_trp_lock``
+   * - TRP-10
+     - A scheduler overrun pulse latches CAUSE_OVERRUN.
+     - ``top_sys_trip_scheduler``, ``prot``
+     - ``cover_trp_overrun``
+   * - TRP-11
+     - A missed-deadline pulse (a run of MISSED_LIMIT events without an issued job) latches
+       CAUSE_MISSED.
+     - ``top_sys_trip_scheduler``, ``prot``
+     - ``cover_trp_missed``
+   * - TRP-12
+     - A gate request for both gates of a leg latches CAUSE_GATE_CONFLICT. The modulator's
+       dead-time stage never requests both gates, so only the unit testbench, which drives the
+       requests itself, reaches this cause; at the top the gate stage's exclusion is the proof.
+     - ``prot``
+     - ``make formal-prot-gates`` (no leg has both gates on at ``gate_o``), proof only at the top
+   * - TRP-13
+     - The core reset latches CAUSE_RESET on every axis in the first cycle after it.
+     - every top-level test, among them ``top_sys_reset_first_access``
+     - ``cover_trp_reset``
+   * - TRP-14
+     - A cause whose PROT_SCOPE bit is set trips every axis, and the other axes stay tripped
+       with no cause of their own until the first axis is re-armed.
+     - ``top_sys_trip_sensors``, ``prot``
+     - ``cover_trp_scope_all``
+   * - TRP-15
+     - A re-arm while the condition of a latched level cause is still present leaves the cause
+       latched and the axis tripped.
+     - ``top_sys_trip_thresholds``, ``top_sys_trip_sensors``
+     - ``cover_trp_rearm_present``
+   * - TRP-16
+     - A re-arm after the condition is gone clears the cause, and the gates run again.
+     - ``top_sys_trip_thresholds``, ``top_sys_trip_sensors``, ``top_sys_trip_scheduler``,
+       ``top_driver_fault_trip``
+     - ``cover_trp_rearm_gone``
+   * - TRP-17
+     - A trip of a switching axis with AX_CTRL.SAFE 0 turns every gate of the axis off.
+     - ``top_sys_trip_thresholds``, ``top_sys_trip_sensors``, ``top_sys_trip_scheduler``,
+       ``top_overcurrent_trip``
+     - ``cover_trp_safe_all_off``
+   * - TRP-18
+     - A trip of a switching axis with AX_CTRL.SAFE 1 turns the high sides off and every low side
+       on after its low-side dead time (low-side short), held while tripped.
+     - ``top_sys_trip_thresholds``
+     - ``cover_trp_safe_low_short``
+
+Hysteresis limits
+=================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 40 25 25
+
+   * - Row
+     - Feature or case
+     - Tests
+     - Cover point or proof
+   * - HYS-1
+     - Under the variable form (LAW_HYST_VAR) the minimum dwell holds back a change of the
+       switching state (HELD counts with fewer than DWELL cycles since the last change).
+     - ``top_sys_hyst_holds``, ``hyst_dwell``
+     - ``cover_hys_var_dwell_hold``, ``make formal-hyst-limits``
+   * - HYS-2
+     - Under the variable form the rate limit holds back a change (HELD counts with no token
+       left and the dwell passed).
+     - ``top_sys_hyst_holds``, ``top_hyst_track_var``, ``hyst_rate``
+     - ``cover_hys_var_rate_hold``, ``make formal-hyst-limits``
+   * - HYS-3
+     - Under the limited form (LAW_HYST_LIM) the dwell holds back a change at a sample event.
+     - ``top_sys_hyst_holds``, ``hyst_dwell``
+     - ``cover_hys_lim_dwell_hold``, ``make formal-hyst-limits``
+   * - HYS-4
+     - Under the limited form the rate limit holds back a change at a sample event.
+     - ``top_sys_hyst_holds``, ``hyst_rate``
+     - ``cover_hys_lim_rate_hold``, ``make formal-hyst-limits``
+
+Scheduler faults and order
+==========================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 40 25 25
+
+   * - Row
+     - Feature or case
+     - Tests
+     - Cover point or proof
+   * - SCH-1
+     - A job event that finds its slot still triggered is counted as a refill overrun.
+     - ``top_sys_trip_scheduler``, ``top_sys_overrun_coincident``, ``sched``
+     - ``cover_sch_overrun_refill``, ``make formal-sched-safety``
+   * - SCH-2
+     - A missed deadline: the time counter reaches the deadline of a triggered slot or of a job
+       whose write point has not come, counted as a late overrun.
+     - ``top_sys_trip_scheduler``, ``top_sys_overrun_coincident`` (known failure: no late count
+       when the deadline meets a refill), ``sched``
+     - ``cover_sch_overrun_late``
+   * - SCH-3
+     - A run of MISSED_LIMIT events without an issued job pulses ``fault.missed``.
+     - ``top_sys_trip_scheduler``, ``sched``
+     - ``cover_sch_missed``
+   * - SCH-4
+     - Two or more axes have a complete slot in one cycle, and the earliest deadline goes first.
+     - ``top_sys_cap_ring``, ``top_sys_cap_park``, ``sched``
+     - ``cover_sch_ready_multiple``, ``make formal-sched-safety``
+   * - SCH-5
+     - Preparation chunks of a commit are issued in the gaps between control jobs.
+     - ``top_sys_hyst_holds``, ``top_sys_trip_scheduler``, ``top_corner_trip_commit``, ``sched``
+     - ``cover_sch_prepare_between``
+
+Capture
+=======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 40 25 25
+
+   * - Row
+     - Feature or case
+     - Tests
+     - Cover point or proof
+   * - CAP-1
+     - The software trigger (GLB_CMD.CAP_TRIGGER) moves a running ring to POST or FROZEN.
+     - ``top_sys_cap_ring``, ``top_cap_sw_trigger``, ``cap``
+     - ``cover_cap_trigger_software``, ``make formal-cap-safety``
+   * - CAP-2
+     - A trip of a selected axis triggers the ring while CAP_CTRL.FAULT_TRIGGER is set, and
+       CAP_STATUS.FAULT is set.
+     - ``top_sys_cap_ring``, ``top_cap_pretrigger``, ``cap``
+     - ``cover_cap_trigger_fault``, ``make formal-cap-safety``
+   * - CAP-3
+     - The ring wraps from slot 255 to 0 and sets WRAPPED.
+     - ``top_sys_cap_ring``, ``top_cap_pretrigger``, ``cap``
+     - ``cover_cap_wrap``, ``make formal-cap-safety``
+   * - CAP-4
+     - POST_COUNT records after the trigger freeze the ring.
+     - ``top_sys_cap_ring``, ``top_cap_pretrigger``, ``cap``
+     - ``cover_cap_post_reached``, ``make formal-cap-safety``
+   * - CAP-5
+     - A window read requested in the cycle of a record waits one cycle behind the record
+       write (answer on ``cap_bus`` three cycles after the request instead of two, PREADY high
+       one cycle later than for a read without a record) and returns the slot as written.
+     - ``top_sys_cap_ring``, ``top_cap_read_race``, ``cap``
+     - ``cover_cap_read_behind_write``, ``make formal-cap-safety``
+   * - CAP-6
+     - A window read while parked is refused with PSLVERR and does not access the memory.
+     - ``top_sys_cap_park``, ``top_sys_cap_ring_park``, ``top_cap_park``, ``cap``
+     - ``cover_cap_read_parked``, ``make formal-cap-safety``
+
+Park and resets
+===============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 40 25 25
+
+   * - Row
+     - Feature or case
+     - Tests
+     - Cover point or proof
+   * - PRK-1
+     - Park is entered while the gates of an axis switch.
+     - ``top_sys_cap_park``, ``top_sys_cap_ring_park``, ``top_park_resume``
+     - ``cover_prk_entry_traffic``
+   * - PRK-2
+     - Park is left with the axes enabled and their gates run again.
+     - ``top_sys_cap_park``, ``top_sys_cap_ring_park``, ``top_park_resume``
+     - ``cover_prk_exit_traffic``
+   * - RST-1
+     - A core reset alone while the gates of an axis switch.
+     - ``top_sys_reset_first_access``, ``top_reset_core_running``
+     - ``cover_rst_core_traffic``
+   * - RST-2
+     - A host reset alone while the gates of an axis switch.
+     - ``top_sys_reset_first_access``, ``top_reset_host_running``
+     - ``cover_rst_host_traffic``
+   * - RST-3
+     - An APB transfer in the first cycle after a core reset ends: PROT_LATCHED reads the reset
+       cause and an ARM write is taken.
+     - ``top_sys_reset_first_access``
+     - ``cover_rst_core_first_access``
+   * - RST-4
+     - An APB transfer in the first cycle after a host reset ends: a transfer held through the
+       reset completes against the reset values, and a read whose setup is that cycle reads them.
+     - ``top_sys_reset_first_access``
+     - ``cover_rst_host_first_access``
+
+Invariants
+==========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 40 25 25
+
+   * - Row
+     - Feature or case
+     - Tests
+     - Cover point or proof
+   * - INV-1
+     - No leg has both gates on, and every off-to-on edge at ``gate_o`` follows the other gate's
+       dead time. Checked by ``sid_prot_checker`` (``a_exclusive``, ``a_gap_high``,
+       ``a_gap_low``) and the gate driver model in every top-level test. The cover points show
+       an edge with the dead time exactly met on each side.
+     - every top-level test that switches gates, among them ``top_sys_trip_thresholds``
+     - ``cover_inv_dead_exact_high``, ``cover_inv_dead_exact_low``, ``make formal-prot-gates``
+   * - INV-2
+     - A trip reaches the safe state within the bound from any state: the high sides are off two
+       cycles after a comparator flag and four after a driver-fault pin. Checked by
+       ``sid_prot_checker`` (``a_comparator_bound``, ``a_trip_high_off``, ``a_trip_all_off``).
+       The cover points show a flag under a compare law and under hysteresis, and a pin, each
+       with a high side on.
+     - ``top_sys_trip_thresholds``, ``top_sys_trip_sensors``, ``top_sys_hyst_holds``,
+       ``top_hyst_trip``
+     - ``cover_inv_trip_compare``, ``cover_inv_trip_hysteresis``, ``cover_inv_trip_pin``,
+       ``make formal-prot-gates``
+   * - INV-3
+     - Every ready slot is issued exactly once, and its write point comes before its deadline.
+       Checked by ``sid_sched_checker`` and the job scoreboard. The cover point shows a job of
+       one axis that waited behind the jobs of two others and still met its deadline.
+     - ``top_sys_cap_ring``, ``top_sys_cap_park``
+     - ``cover_inv_job_contended``, ``make formal-sched-safety``, ``make formal-sched-progress``

@@ -1,0 +1,5 @@
+-f rtl/common/sid_common.f
+-f rtl/cap/sid_cap.f
+-f rtl/cap/sid_cap_sva.f
+dv/model/sid_record_board_pkg.sv
+dv/unit/records/tb_records.sv
