@@ -28,7 +28,7 @@ lint-slang:
 	@grep -q 'Build succeeded: 0 errors, 0 warnings' $(BUILD)/lint_slang.log
 
 test:
-	python3 dv/run_tests.py --seed $(SEED) --jobs $(JOBS) --build $(BUILD)/test $(if $(ONLY),--only $(ONLY))
+	python3 dv/run_tests.py --seed $(SEED) --jobs $(JOBS) --build $(BUILD)/test $(if $(ONLY),--only $(ONLY)) $(if $(WRITE_TIMES),--write-times $(WRITE_TIMES))
 
 elab:
 	@mkdir -p $(BUILD)
@@ -81,12 +81,12 @@ $(FORMAL_TARGETS): formal-%:
 mutants-equiv:
 	TMPDIR=/tmp python3 dv/mutants/equiv.py
 
-# line and branch coverage of the RTL from the Verilator runs of the test list
+# line, branch and cover-point coverage from the Verilator runs of the test list
 .PHONY: coverage
 coverage:
-	python3 dv/coverage.py --seed $(SEED) --jobs $(JOBS) --build $(BUILD)/coverage
+	python3 dv/coverage.py --seed $(SEED) --jobs $(JOBS) --build $(BUILD)/coverage $(if $(ONLY),--only $(ONLY))
 
 # the same report from the data of a `COVERAGE=1 make test` run
 .PHONY: coverage-report
 coverage-report:
-	python3 dv/coverage.py --no-run --build $(BUILD)/test
+	python3 dv/coverage.py --no-run --build $(BUILD)/test $(if $(ONLY),--only $(ONLY))

@@ -3,12 +3,16 @@
 
 import argparse
 import concurrent.futures
+import heapq
+import itertools
 import os
 import pathlib
 import shlex
 import signal
 import subprocess
 import sys
+import threading
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 
@@ -42,6 +46,73 @@ def read_known(path):
             key, _, reason = line.partition(" ")
             known[key] = reason.strip()
     return known
+
+
+def read_times(path):
+    """Seconds per build and run from an earlier run, to start the longest first."""
+    times = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            line = line.split("#", 1)[0].strip()
+            if line:
+                key, seconds = line.split()
+                times[key] = float(seconds)
+    return times
+
+
+def write_times(path, times, note):
+    lines = [f"# {note}"]
+    lines += [f"{key} {seconds:.1f}" for key, seconds in sorted(times.items())]
+    path.write_text("\n".join(lines) + "\n")
+
+
+class LongestFirstPool:
+    """Worker threads that always take the waiting task with the largest weight."""
+
+    def __init__(self, workers):
+        self.condition = threading.Condition()
+        self.waiting = []
+        self.order = itertools.count()
+        self.closed = False
+        self.threads = [threading.Thread(target=self.work, daemon=True) for _ in range(workers)]
+        for thread in self.threads:
+            thread.start()
+
+    def submit(self, weight, function, *args):
+        future = concurrent.futures.Future()
+        with self.condition:
+            heapq.heappush(self.waiting, (-weight, next(self.order), future, function, args))
+            self.condition.notify()
+        return future
+
+    def work(self):
+        while True:
+            with self.condition:
+                while not self.waiting and not self.closed:
+                    self.condition.wait()
+                if not self.waiting:
+                    return
+                _, _, future, function, args = heapq.heappop(self.waiting)
+            if not future.set_running_or_notify_cancel():
+                continue
+            try:
+                future.set_result(function(*args))
+            except BaseException as error:  # pylint: disable=broad-except
+                future.set_exception(error)
+
+    def close(self):
+        with self.condition:
+            self.closed = True
+            self.condition.notify_all()
+        for thread in self.threads:
+            thread.join()
+
+
+def timed(times, key, function, *args):
+    start = time.monotonic()
+    result = function(*args)
+    times[key] = time.monotonic() - start
+    return result
 
 
 def run_group(command, timeout):
@@ -137,6 +208,8 @@ def main():
     parser.add_argument("--build-timeout", type=int, default=2400)
     parser.add_argument("--only", default="")
     parser.add_argument("--no-verilator", action="store_true")
+    parser.add_argument("--times", default="dv/test_times.txt")
+    parser.add_argument("--write-times", default="")
     options = parser.parse_args()
 
     template = os.environ.get("SIM_TEMPLATE")
@@ -153,30 +226,60 @@ def main():
     if not tests:
         sys.exit("no test selected")
 
+    # a run missing from the table counts as a short one, and a build missing from it as long
+    # as its runs together
+    expected_times = read_times(ROOT / options.times)
+    measured = {}
+
+    def weight(key, default=30.0):
+        return expected_times.get(key, default)
+
+    def binary_key(test):
+        return f"{test['top']}_{pathlib.Path(test['flist']).stem}"
+
+    # every run waits only for its own build, and the longest waiting task starts first; a
+    # build counts with its longest run, which cannot start before it
     outcomes = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        # the Verilator builds are the longest steps, so they start first
-        binaries = {}
+    pool = LongestFirstPool(options.jobs)
+    try:
+        builds = {}
         if not options.no_verilator:
             for test in tests:
-                key = f"{test['top']}_{pathlib.Path(test['flist']).stem}"
-                if key not in binaries:
-                    binaries[key] = (pool.submit(build_verilator, key, test, build,
-                                                 options.build_timeout), test)
+                key = binary_key(test)
+                run = weight(f"verilator:{test['name']}")
+                if key not in builds:
+                    builds[key] = [test, 0.0, 0.0]
+                builds[key][1] = max(builds[key][1], run)
+                builds[key][2] += run
+        build_futures = {}
+        for key, (test, longest, total) in builds.items():
+            future = pool.submit(weight(f"build:{key}", total) + longest, timed, measured,
+                                 f"build:{key}", build_verilator, key, test, build,
+                                 options.build_timeout)
+            build_futures[future] = key
         futures = {}
         for test in tests:
-            futures[pool.submit(run_sim, test, build, template, options.seed,
-                                options.timeout)] = ("sim", test)
-        for future, (kind, test) in futures.items():
-            outcomes[f"sim:{test['name']}"] = future.result()
-        vl_futures = {}
-        for test in tests if not options.no_verilator else []:
-            key = f"{test['top']}_{pathlib.Path(test['flist']).stem}"
-            binary = binaries[key][0].result()
-            vl_futures[pool.submit(run_verilator, test, binary, build, options.seed,
-                                   options.timeout)] = test
-        for future, test in vl_futures.items():
-            outcomes[f"verilator:{test['name']}"] = future.result()
+            name = f"sim:{test['name']}"
+            futures[pool.submit(weight(name), timed, measured, name, run_sim, test, build,
+                                template, options.seed, options.timeout)] = name
+        for done in concurrent.futures.as_completed(build_futures):
+            key = build_futures[done]
+            binary = done.result()
+            for test in tests:
+                if binary_key(test) != key:
+                    continue
+                name = f"verilator:{test['name']}"
+                futures[pool.submit(weight(name), timed, measured, name, run_verilator, test,
+                                    binary, build, options.seed, options.timeout)] = name
+        for future, name in futures.items():
+            outcomes[name] = future.result()
+    finally:
+        pool.close()
+
+    write_times(build / "times.txt", measured, "seconds per build and run of the last run")
+    if options.write_times:
+        write_times(ROOT / options.write_times, measured,
+                    "seconds per build and run, written by dv/run_tests.py --write-times")
 
     passed = failed = expected = 0
     for key in sorted(outcomes):
