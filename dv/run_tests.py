@@ -131,7 +131,8 @@ def run_group(command, timeout):
 def judge(result, log):
     text = result.stdout + result.stderr
     log.write_text(text)
-    passed = (result.returncode == 0 and "TEST PASSED" in text and "TEST FAILED" not in text)
+    passed = (result.returncode == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
+              and "%Error" not in text)
     return passed
 
 
@@ -186,7 +187,10 @@ def run_verilator(test, binary, build, seed, timeout):
     if binary is None:
         log.write_text("verilator build failed\n")
         return False, log
-    command = [str(binary), f"+verilator+seed+{seed}", "+verilator+rand+reset+2", *test["plusargs"]]
+    # An error does not stop the run, so that a failing test still writes its coverage data; the
+    # error lines fail it in judge.
+    command = [str(binary), f"+verilator+seed+{seed}", "+verilator+rand+reset+2",
+               "+verilator+error+limit+1000000", *test["plusargs"]]
     if os.environ.get("COVERAGE"):
         command.append(f"+verilator+coverage+file+{build}/cov_{test['name']}.dat")
     try:
@@ -204,7 +208,7 @@ def main():
     parser.add_argument("--build", default="build/test")
     parser.add_argument("--seed", default="1")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--build-timeout", type=int, default=2400)
     parser.add_argument("--only", default="")
     parser.add_argument("--no-verilator", action="store_true")

@@ -612,6 +612,26 @@ function automatic hx_kind_e hx_kind_of(input logic [PADDR_W-1:0] addr, input bi
   return HX_HOST;
 endfunction
 
+// The design's signals are taken just after the falling edge, once the resets driven there have
+// settled: they change at the rising edge, where this monitor runs, and a read there would see
+// either value depending on the simulator's order.
+logic hx_pready;
+logic hx_pslverr;
+logic [31:0] hx_prdata;
+logic hx_cap_read;
+logic hx_cap_busy;
+logic hx_rec_valid;
+
+always @(negedge clk) begin
+  #0.001;
+  hx_pready = pready;
+  hx_pslverr = pslverr;
+  hx_prdata = prdata;
+  hx_cap_read = u_dut.cap_bus.read;
+  hx_cap_busy = u_dut.cap_bus.busy;
+  hx_rec_valid = u_dut.rec.valid;
+end
+
 always @(posedge clk) begin
   hx_cycle++;
   if (hx_on) begin
@@ -619,14 +639,14 @@ always @(posedge clk) begin
     now = hx_cycle;
 
     // the response is zero outside its answer cycle, and never follows a host reset cycle
-    if (pready === 1'b1 && !(psel === 1'b1 && penable === 1'b1)) begin
+    if (hx_pready === 1'b1 && !(psel === 1'b1 && penable === 1'b1)) begin
       check(1'b0, $sformatf("cycle %0d: PREADY high outside an access phase", now));
     end
-    if (pready !== 1'b1 && (pslverr !== 1'b0 || prdata !== 32'h0)) begin
-      check(1'b0, $sformatf("cycle %0d: PSLVERR %b PRDATA %08h with PREADY low", now, pslverr,
-                            prdata));
+    if (hx_pready !== 1'b1 && (hx_pslverr !== 1'b0 || hx_prdata !== 32'h0)) begin
+      check(1'b0, $sformatf("cycle %0d: PSLVERR %b PRDATA %08h with PREADY low", now, hx_pslverr,
+                            hx_prdata));
     end
-    if (!hx_presetn_q && pready === 1'b1) begin
+    if (!hx_presetn_q && hx_pready === 1'b1) begin
       check(1'b0, $sformatf("cycle %0d: PREADY high in the cycle after a host reset cycle", now));
     end
 
@@ -657,7 +677,7 @@ always @(posedge clk) begin
         hx_now.core_reset[offset] = !rst_n;
         hx_now.host_reset[offset] = !presetn;
       end
-      if (u_dut.cap_bus.read === 1'b1) hx_now.requested = 1'b1;
+      if (hx_cap_read === 1'b1) hx_now.requested = 1'b1;
 
       if (hx_now.kind != HX_WINDOW) begin
         // a register access is decided in its setup cycle, or in the first access cycle after
@@ -692,10 +712,10 @@ always @(posedge clk) begin
             hx_answer = -1;
           end
           if (hx_request < 0 && presetn === 1'b1 && rst_n === 1'b1
-              && u_dut.cap_bus.busy !== 1'b1) begin
+              && hx_cap_busy !== 1'b1) begin
             hx_request = now;
             hx_answer = now + 2;
-            hx_answer_loose = u_dut.rec.valid === 1'b1;
+            hx_answer_loose = hx_rec_valid === 1'b1;
           end
           if (hx_request >= 0 && now == hx_answer && !hx_answer_loose) begin
             hx_end = now + 1;
@@ -707,21 +727,21 @@ always @(posedge clk) begin
         end
       end
 
-      if (pready === 1'b1) begin
+      if (hx_pready === 1'b1) begin
         hx_checked++;
         if (hx_end != now && !(hx_answer_loose && now <= hx_answer + 2)) begin
           hx_fail($sformatf("answered in cycle %0d, expected %0d", now, hx_end));
         end else begin
-          if (hx_error_known && pslverr !== hx_error) begin
-            hx_fail($sformatf("PSLVERR %b, expected %b", pslverr, hx_error));
+          if (hx_error_known && hx_pslverr !== hx_error) begin
+            hx_fail($sformatf("PSLVERR %b, expected %b", hx_pslverr, hx_error));
           end
-          if (hx_data_known && !hx_now.write && prdata !== hx_data) begin
-            hx_fail($sformatf("PRDATA %08h, expected %08h", prdata, hx_data));
+          if (hx_data_known && !hx_now.write && hx_prdata !== hx_data) begin
+            hx_fail($sformatf("PRDATA %08h, expected %08h", hx_prdata, hx_data));
           end
         end
         hx_now.answer = now;
-        hx_now.slverr = pslverr;
-        hx_now.data = prdata;
+        hx_now.slverr = hx_pslverr;
+        hx_now.data = hx_prdata;
         hx_last = hx_now;
         hx_finished++;
         if (hx_now.core_reset != 0 || hx_now.host_reset != 0) hx_reset_met++;

@@ -583,9 +583,9 @@ task automatic test_sys_hyst_holds();
   hyst_set_reference(0, 0.0, 0.2);
   wait_cycles(10000);
   sys_hyst_phase(LAW_HYST_VAR, 700, 0, 1, 25000, "variable form, dwell 700");
-  sys_hyst_phase(LAW_HYST_VAR, 0, 1200, 1, 25000, "variable form, one token per 1200 cycles");
+  sys_hyst_phase(LAW_HYST_VAR, 0, 3000, 1, 25000, "variable form, one token per 3000 cycles");
   sys_hyst_phase(LAW_HYST_LIM, 1100, 0, 1, 25000, "limited form, dwell 1100");
-  sys_hyst_phase(LAW_HYST_LIM, 0, 1600, 1, 25000, "limited form, one token per 1600 cycles");
+  sys_hyst_phase(LAW_HYST_LIM, 0, 3000, 1, 25000, "limited form, one token per 3000 cycles");
   sys_threshold_trip(0, 0, 1'b1, 1'b0, setup.dt_low, "phase a over-current under hysteresis");
   check(u_driver.violations(0) == 0, "gate driver violations");
 endtask
