@@ -24,7 +24,8 @@ have the form ``cover_<area>_<case>``, with the area tag of the row in lower cas
 their labels.
 
 ``make coverage-report`` reads the points from the Verilator coverage data of a ``COVERAGE=1 make
-test`` run and lists every point with its hit count and the tests that hit it. The report fails when
+test`` run, known failures included (a failing run still writes its data, and the report marks such
+a test beside the points it hits) and lists every point with its hit count and the tests that hit it. The report fails when
 a point has no hit or was not built, when the plan names a point that no source declares, or when a
 declared point is missing from the plan, in the same way as it fails for line or branch coverage
 below 90%.
@@ -74,8 +75,9 @@ Law changes
      - ``cover_law_deadbeat_to_hyst``
    * - LAW-6
      - Hysteresis to deadbeat in the middle of a step: the first deadbeat job predicts with the
-       voltage applied under hysteresis.
-     - ``top_hyst_to_deadbeat``
+       voltage applied under hysteresis, and iq stays within 2% of the band on the way.
+     - ``top_hyst_to_deadbeat`` (fails its bumpless bound, a known failure; its run still shows the
+       case)
      - ``cover_law_hyst_to_deadbeat``
 
 Duty limits and voltage circle

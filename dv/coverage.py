@@ -442,8 +442,11 @@ def main():
         row = planned.get(label, {}).get("row", "not in the plan")
         report.append(f"  {state:9s} {label}{figure}  {name}:{number}  [{row}]")
         if hitting:
-            shown_tests = ", ".join(hitting[:8]) + (f" and {len(hitting) - 8} more"
-                                                    if len(hitting) > 8 else "")
+            # a known failure still ran the case; the report says so beside its name
+            marked = [f"{test} (known failure)" if f"verilator:{test}" in known else test
+                      for test in hitting]
+            shown_tests = ", ".join(marked[:8]) + (f" and {len(marked) - 8} more"
+                                                   if len(marked) > 8 else "")
             report.append(f"            by {shown_tests}")
         elif label in planned:
             silent = [test for test in planned[label]["tests"] if test in excused]
