@@ -4,7 +4,10 @@ Design review
 The architecture was reviewed before design work by reviewers who had only the requirements and the
 plan. Each finding below gives the failing case, its severity, the change made and the test or run that
 covers it. Findings R1 to R13 come from the first review, S1 to S6 from a second review of the plan,
-and F1 from a formal proof. A row whose test has not landed says so. Tests are named as in
+and F1 from a formal proof. H1 to H3 come from a review of the registered host response, and L1 to L6
+from a review of a bumpless change from hysteresis to deadbeat, each made by a reviewer who had only the
+requirements and the changed part of the specification. C1, D1 and A1 are faults found in testing. A
+row whose test has not landed, or whose fix is not built, says so. Tests are named as in
 ``dv/tests.txt`` and run by ``make test``.
 
 .. list-table::
@@ -151,3 +154,103 @@ and F1 from a formal proof. A row whose test has not landed says so. Tests are n
      - Slots are ordered by their signed slack (deadline minus time), which is a total order for every
        legal deadline.
      - ``make formal`` (formal-sched-pick), ``sched``
+
+   * - C1
+     - The six capture tests failed on Verilator and passed on the simulator: CAP_STATUS and window
+       reads seemed to complete at once with data zero. The capture monitor sampled the bus at the
+       falling edge, where the APB master also drove it with blocking assignments, so its sample
+       depended on the order in which the simulator ran the two.
+     - high
+     - The APB master drives the bus with nonblocking assignments at the rising edge. The other
+       monitors that sample the bus at the falling edge (job scoreboard, loop monitor) read it
+       through the same master.
+     - ``top_cap_park``, ``top_cap_pretrigger``, ``top_cap_read_race``, ``top_cap_reset_core``,
+       ``top_cap_reset_host``, ``top_cap_sw_trigger`` on both simulators
+
+   * - H1
+     - A window read waiting behind a record write is dropped by a host reset, and a new window read
+       starts in the first cycle after the reset while the capture buffer still answers the dropped
+       read. Requested in its setup cycle, it would break the rule that no read is requested while
+       the buffer is busy.
+     - high
+     - A window read is requested in the first cycle, from its decision cycle on, in which the buffer
+       is free and neither reset is asserted. PREADY follows three cycles later, or four behind a
+       record write.
+     - ``host`` (new window reads one and two cycles after a read dropped by a host reset, and a held
+       transfer over host resets of one and two cycles)
+
+   * - H2
+     - A core write set up outside a core reset and answered inside it completed with OKAY while the
+       core, in reset, lost the write.
+     - medium
+     - A write takes effect at the end of its decision cycle, where every check is made. A core reset
+       in the answer cycle then acts after the write, like any later reset.
+     - ``host`` (write timing, core reset in the answer cycle), ``top_reset_core_mid``
+
+   * - H3
+     - A transfer taken after a host reset was stated to read reset values, but core words (counters,
+       status, capture state) keep their values through a host reset.
+     - low
+     - Host registers read their reset values and core words the live state of their unit.
+     - ``host`` (status and counter reads over a host reset), ``top_reset_host_mid``
+
+   * - L1
+     - With an event delay of 750 cycles in a 2000-cycle interval, a changeover that starts at the job
+       event leaves the hysteresis vector on for the first 750 cycles of the interval that the
+       prediction covers.
+     - high
+     - Not built. The change from hysteresis to deadbeat keeps the hysteresis switching until the
+       first deadbeat compares load (see the known issues of the README).
+     - ``top_hyst_to_deadbeat`` (fails, listed as a known failure)
+
+   * - L2
+     - After skipped events a set can be applied without a job between the job event and the pick, so
+       the job runs as deadbeat with no changeover.
+     - high
+     - Not built, as L1.
+     - ``top_hyst_to_deadbeat`` (fails)
+
+   * - L3
+     - With immediate load a changeover shorter than the dead time plus MIN_PULSE ends while a phase
+       is held, and the pulse is cut below MIN_PULSE.
+     - medium
+     - Not built, as L1.
+     - none
+
+   * - L4
+     - A minimum-pulse hold counted from the dead time of the last transfer lets a 20-cycle pulse
+       through after a dead-time decrease.
+     - low
+     - Not built, as L1.
+     - none
+
+   * - L5
+     - A held voltage fixed in the stationary frame misses the dq voltage of the prediction by about
+       2 w Ts U, 3.8% of a 0.5 step at 1 kHz electrical.
+     - medium
+     - Not built, as L1.
+     - none
+
+   * - L6
+     - The bumpless claim holds only for matching sample and load modes, and a late hysteresis
+       reference ends the changeover instead of being used in it.
+     - low
+     - Not built, as L1.
+     - none
+
+   * - D1
+     - Deadbeat voltages lost their 2 LSB accuracy, by up to 3.1 LSB, when a cross-coupling voltage
+       w Ld i_d or w Lq i_q reached the DC-link voltage (field weakening at a low DC link), because the
+       cross-coupling coefficients were rounded to 18-bit mantissas.
+     - high
+     - The cross-coupling gains, the speed term of the resistive gains and the back-EMF factor are
+       formed at 32 bits and applied in upper and lower parts.
+     - ``dp_deadbeat`` (10,000 random jobs over the whole range, with their count in the former
+       failing region), ``top_deadbeat_latency`` (latency and enable with the longer program)
+
+   * - A1
+     - The hysteresis law was checked against double precision over 2,602 random jobs, not the 10,000
+       per law of the accuracy target.
+     - medium
+     - The test runs 10,000 random hysteresis-reference jobs.
+     - ``dp_hyst_ref``
