@@ -30,7 +30,8 @@ overrides every gate without passing through a gated clock. The block is written
   back-calculation, cross-coupling feedforward, DC-link normalization by a Newton-Raphson reciprocal,
   a circular voltage limit by a Newton-Raphson inverse square root, and inverse Park. Deadbeat: the
   same front and back end around a one-step delay compensation with the limited voltage of the
-  previous job and the deadbeat voltage from R, Ld, Lq, flux linkage and Ts. Hysteresis reference:
+  previous job and the deadbeat voltage from R, Ld, Lq, flux linkage and Ts, with the cross-coupling
+  and back-EMF terms formed at 32 bits. Hysteresis reference:
   measured currents for status and capture, the current references rotated into alpha and beta for
   the fast path, and the voltage applied in the last interval from the measured on-times. Preparation:
   the coefficients that need a division, by Newton-Raphson iterations, in chunks of 16 cycles between
@@ -57,10 +58,12 @@ overrides every gate without passing through a gated clock. The block is written
 - Capture buffer: a ring of 256 records of 128 bits on four single-port SRAM macros, software and
   fault triggers with a programmed number of post-trigger records, read through an APB window.
 - APB4 host interface with shadow and active parameter sets, per-axis interrupts and a C register
-  header (`sw/sid_regs.h`) checked against the RTL's register map.
+  header (`sw/sid_regs.h`) checked against the RTL's register map. PRDATA, PREADY and PSLVERR leave
+  from registers, and no path runs from an input port to an output port.
 
 The specification is `doc/interface.rst`. The review findings and the tests that cover them are in
-`doc/design_review.rst`, and the formal proofs in `formal/README.rst`.
+`doc/design_review.rst`, the test plan with its cover points in `doc/test_plan.rst`, and the formal
+proofs in `formal/README.rst`.
 
 ## Building and testing
 
@@ -68,93 +71,115 @@ The tools that run each step, and their versions, are listed in `tools/README.rs
 
 | command | what it does |
 | --- | --- |
-| `make test` | every unit and top-level test of `dv/tests.txt` on the simulator and on Verilator, ending with `N passed, N failed` |
+| `make test` | every unit and top-level test of `dv/tests.txt` on the simulator and on Verilator, ending with `N passed, N failed` (`ONLY=a,b` selects tests) |
 | `make lint` | Verilator `-Wall` and slang on the whole block, with the waivers and their reasons in `lint/verilator.vlt` |
 | `make elab` | synthesis elaboration with no latch, loop, undriven or multiply driven net allowed |
-| `make mutants` | the 30 one-line RTL faults of `dv/mutants/mutants.tsv`, each against its tests |
+| `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv`, each against its tests |
 | `make mutants-equiv` | equivalence proofs of the surviving mutants listed in `dv/mutants/equivalent.txt` |
 | `make formal` | SymbiYosys proofs of the scheduler, CORDIC queue, gate stage, power manager, capture ring and hysteresis limits |
-| `make coverage` | line and branch coverage of the RTL from the Verilator runs |
-| `make coverage-report` | the same report from the data of a `COVERAGE=1 make test` run |
+| `make coverage` | line and branch coverage of the RTL and the test plan's cover points from the Verilator runs |
+| `make coverage-report` | the same report from the data of a `COVERAGE=1 make test` run; it fails on a cover point with no hit |
 | `make synth` | synthesis of the whole block at the slow corner with a timing report in `build/synth` |
+| `make pnr` | synthesis, layout of the whole block at both corners, equivalence of the synthesized and routed netlists with the RTL, a gate-level closed-loop test and a reset from an unknown state, and a check of the layout reports; outside continuous integration |
 
-`bash .ci/run` installs the Python packages the tests import (NumPy, SciPy) and runs lint, elab,
-formal, mutants, test (with coverage data) and the coverage report.
+`bash .ci/run` installs the Python packages the tests import (NumPy, SciPy), runs lint, elab, formal and
+mutants beside the test list (with coverage data), and then the coverage report.
 
 ## Measured results
 
 | quantity | target | measured | make target |
 | --- | --- | --- | --- |
-| last filter output to compares in the modulator's shadow, four deadbeat axes at 200 kHz staggered a quarter period | 160 cycles | 145 cycles on every axis, measured by the testbench from the interfaces | `make test` (top_deadbeat_latency) |
-| datapath clock enable at that load | at most 25% | 22.0% (longest enable 110 cycles) | `make test` (top_deadbeat_latency) |
-| the same under PI | | 131 cycles, 19.0% | `make test` (top_four_axis) |
-| hysteresis on one axis, deadbeat on three | 160 cycles on the deadbeat axes | 151 cycles, 19.5%; every switching change 6 cycles after its comparator output | `make test` (top_hyst_load) |
-| domains enabled while parked | encoder and register domains only | 0 enabled cycles of the datapath, CORDIC, axis and capture domains over 10,076 parked cycles, counters equal to the testbench's count | `make test` (top_cap_park) |
-| iq step with a matched plant, deadbeat | within 2% in two samples | 0.52% of the step two samples after it | `make test` (top_deadbeat_step) |
-| dq currents and voltages against double precision, 10,000 random deadbeat jobs (4,450 on the voltage circle) | within 2 LSB | largest error id 0.50, iq 0.50, vd 1.51, vq 1.23 LSB | `make test` (dp_deadbeat) |
+| last filter output to compares in the modulator's shadow, four deadbeat axes at 200 kHz staggered a quarter period | 160 cycles | 148 cycles on every axis, measured by the testbench from the interfaces | `make test` (top_deadbeat_latency) |
+| datapath clock enable at that load | at most 25% | 23.0% (longest enable 115 cycles) | `make test` (top_deadbeat_latency) |
+| the same under PI | | 130 cycles, 19.0% | `make test` (top_four_axis) |
+| hysteresis on one axis, deadbeat on three | 160 cycles on the deadbeat axes | 154 cycles, 20.2%; every switching change 6 cycles after its comparator output | `make test` (top_hyst_load) |
+| domains enabled while parked | encoder and register domains only | 0 enabled cycles of the datapath, CORDIC, axis and capture domains over 10,096 parked cycles, counters equal to the testbench's count | `make test` (top_cap_park) |
+| iq step with a matched plant, deadbeat | within 2% in two samples | 0.84% of the step two samples after it | `make test` (top_deadbeat_step) |
+| dq currents and voltages against double precision, 10,000 random deadbeat jobs (4,384 on the voltage circle, 1,747 with a cross-coupling voltage at or above the DC link) | within 2 LSB | largest error id 0.50, iq 0.50, vd 1.16, vq 1.14 LSB; 0.50, 0.50, 0.88 and 0.89 LSB in the field-weakening jobs | `make test` (dp_deadbeat) |
 | the same, 10,000 random PI jobs (3,684 on the voltage circle) | within 2 LSB | largest error 1.34 LSB | `make test` (dp) |
-| deadbeat program, job issue to voltage out and enable per job | 100 and 110 cycles (budgets) | 98 and 107 cycles | `make test` (dp_deadbeat) |
+| the same, 10,000 random hysteresis-reference jobs | within 2 LSB | largest error id 0.50, iq 0.50, applied vd 0.58, vq 0.58, references v_alpha 0.56, v_beta 0.55 LSB | `make test` (dp_hyst_ref) |
+| deadbeat program, job issue to voltage out and enable per job | 100 and 110 cycles (planning budgets) | 102 and 112 cycles, past the budgets and within the latency and enable targets above | `make test` (dp_deadbeat) |
 | preparation program | chunks of at most 16 cycles | 8 chunks of 16 cycles | `make test` (dp_prepare) |
 | comparator-filter output over threshold to all gates of the axis safe (all-off) | at most 10 cycles | 2 cycles, proved from every state | `make formal` (formal-prot-gates) |
 | the same while the axis runs hysteresis | at most 10 cycles | 2 cycles | `make test` (top_hyst_trip) |
 | driver-fault pin to all gates of the axis safe | | 4 cycles, two of them in the synchronizer | `make test` (top_corner_trip_commit, top_corner_trip_gated) |
 | hysteresis current error | the specification's band plus loop-delay bound | at most 0.96 of the bound | `make test` (top_hyst_track_var, top_hyst_track_lim) |
 | capture pre-trigger history | | 224 records before a fault trigger with 32 after, none missing or repeated | `make test` (top_cap_pretrigger) |
-| CORDIC sine and cosine | at least 24 correct bits | largest error 4.6 LSB of Q2.30 | `make test` (cordic) |
-| clock at the slow corner | 2.5 ns | ideal-clock setup slack +68 ps; the layout estimate misses by 1.6 ps on one port-to-port path (see known issues); 213,063 cells, 30,541 um2 | `make synth` |
-| line and branch coverage of the RTL over every test on Verilator | 90% | 99.2% of lines, 99.1% of branches, 61 exclusions with reasons (97 of 103 tests; the six capture tests that fail on Verilator give no data) | `make coverage-report` |
-| mutants | every one caught, at most two waived | 37 of 41 caught, 2 proved equivalent (M31, M42), 2 waived (M03, M36) | `make mutants`, `make mutants-equiv` |
+| CORDIC sine and cosine | at least 24 correct bits | largest error 4.8 LSB of Q2.30 | `make test` (cordic) |
+| clock at the slow corner | 2.5 ns | setup slack +24 ps, layout estimate met with 22 ps to spare; 233,269 cells, 33,002 um2 | `make synth` |
+| layout of the whole block, WC and BC corners at 2.5 ns | no negative slack, every net routed, no router DRC violation | setup slack +262.7 ps (WC) and +689.0 ps (BC), hold slack +9.2 ps (WC) and +3.4 ps (BC); 294,029 nets, none unrouted, 0 DRC violations; 284,882 cells and 4 macros, cell area 35,947 um2, macros 1,404 um2, die 261 x 261 um, utilization 56.6% | `make pnr` |
+| synthesized netlist in the closed loop | one top-level test passes | top_pi_step passes with the netlist driving the pins and its outputs equal to the RTL's in every cycle | `make pnr` (pnr-gate-test) |
+| control outputs after a reset from an unknown state | known within the specification's bound (one edge) | gate_o, sd_clk_o, pready_o, pslverr_o and irq_o known from the first reset edge | `make pnr` (pnr-gate-reset) |
+| equivalence of the synthesized and routed netlists with the RTL | proved | both proved equivalent (macros compared at their pins) | `make pnr` (pnr-equiv-synth, pnr-equiv-route) |
+| line and branch coverage of the RTL over every test on Verilator | 90% | 99.2% of lines and 99.3% of branches with 61 exclusions; 79 of the test plan's 84 cover points hit. That run's report failed on the other five and on a missing exclusion, because failing runs then wrote no data; the fixes have not had a full run (see known issues) | `make coverage-report` |
+| mutants | every one caught, at most two waived | 41 of 45 caught, 2 proved equivalent (M31, M42), 2 waived (M03, M36) | `make mutants`, `make mutants-equiv` |
+| continuous integration on a clean clone | about half an hour | 56 minutes for the last full run, with the proofs beside the test list and other runs on the machine; the proofs now run first and alone, and the run has not been timed since | `bash .ci/run` |
 
 ## Known issues
 
 Features not built yet:
 
-- `make pnr` (layout, equivalence of the routed netlist, the gate-level test from an unknown state)
-  is not written.
+- The change from hysteresis to deadbeat is not bumpless. The modulator keeps the hysteresis switching
+  until the first deadbeat compares load, while the first prediction assumes the voltage measured
+  over the last interval, so iq leaves its course for several samples. `top_hyst_to_deadbeat` checks
+  that iq is within 2% of its reference from the third sample after the change and within 2% of the
+  band between the pre-change current and the reference on the way, and fails: iq reads 0.1637, 0.2618, 0.0458, 0.0803 and 0.2354 at the carrier points from the first deadbeat sample of a 0.25 step, 0.118 below the band on the way.
+  A modulator that applies the measured voltage from the carrier point of the change was reviewed
+  (`doc/design_review.rst`, L1 to L6) and built, but it still overshot (0.2805 on the way to a 0.25
+  reference) and cut one pulse to 76 cycles against a MIN_PULSE of 90 in its unit test, so it is not
+  in this release.
+- The load points, the modulator's running flag and the on-time valid strobe stay on their interfaces
+  with lint waivers, although no unit reads them: testbench monitors and the datapath's testbench
+  still use them. The live angle is removed.
 
 Tests that fail (they run in every `make test` and are listed in `dv/known_failures.txt`):
 
-- `top_cap_park`, `top_cap_pretrigger`, `top_cap_read_race`, `top_cap_reset_core`,
-  `top_cap_reset_host` and `top_cap_sw_trigger`, on Verilator only: many CAP_STATUS reads and capture
-  window reads return zero with no wait state, with or without a random start state, while the same
-  tests pass on the simulator with every record, read and status value checked. Whether the
-  testbench or the design is at fault is not found yet, so the capture figures above are the
-  simulator's.
+- `top_hyst_to_deadbeat`, on both simulators, as above.
+- `top_sys_overrun_coincident`, on both simulators: with a 16-cycle loop timer every event refills a
+  slot in the cycle its deadline is reached, and the specification counts a refill and a late overrun
+  then, but the design counts refills only (126 refills, 0 late in 2000 cycles). By reading, the late
+  term of the scheduler excludes a slot triggered in the same cycle, and the refill then overwrites
+  its deadline; the fix is not made.
+- `top_hyst_track_lim`, on Verilator only: in the limited form the current error reaches the
+  specified bound (0.0528 per unit in beta against a bound of 0.0528, over 109 cycles) while the
+  simulator's run stays inside it. The two simulators draw different modulator noise from the same
+  seed; why the margin (0.96 of the bound in the last release) was lost is not found.
+
+Checks not yet run in full:
+
+- The last full run of `.ci/run` failed on the formal proofs, which ran out of time beside the test
+  list, on the coverage report (five cover points without data from failing runs, and the RAM
+  wrapper's missing exclusion), and on Verilator runs of the reset tests, whose monitor read the
+  design at the clock edge. Each was fixed after that run, and the changed tests passed on the
+  simulator and on Verilator alone, but no full run has followed.
 
 Weaknesses found and left:
 
-- `make synth` reports the clock missed: the ideal-clock paths meet 2.5 ns, but the layout estimate
-  misses by 1.6 ps on the port-to-port path from `rst_ni` to `prdata_o`, which zeroes the read data
-  of a refused access. Registering the other refusal terms in the setup cycle brought it from -4.2 ps
-  to -1.6 ps; applying the reset term last made it -72 ps and was dropped.
-- The deadbeat accuracy holds while the cross-coupling voltages |w Ld i_d| and |w Lq i_q| stay below
-  the DC-link voltage (the specification's condition). Deep field weakening at a low DC link breaks it,
-  with errors up to 3.1 LSB; exact cross-coupling would cost one more dependent step and put the
-  voltage out at about cycle 104, over the 100-cycle budget.
-- The deadbeat program meets its budgets with little margin (voltage out at cycle 98 of 100, enable
-  run 110 of 110 cycles).
+- Synthesis margins move by tens of picoseconds from one run to the next as the tool trades slack for
+  area.
 - After a change from hysteresis to PI in the middle of a current step, the integrators carry the
   mid-step voltage, so iq overshoots (0.54 against a 0.35 reference) and settles at the integral rate.
-  top_hyst_to_pi checks every PI job against the law, not the settling time, which the specification
+  `top_hyst_to_pi` checks every PI job against the law, not the settling time, which the specification
   does not state.
-- After a change from hysteresis to deadbeat, iq dips for a few samples (0.16, 0.26, 0.05, 0.08 for a
-  0.25 step), because the modulator keeps the hysteresis switching until the first compares load while
-  the prediction assumes the voltage measured over the last interval. top_hyst_to_deadbeat checks the
-  current from the twelfth sample on.
 - The specification states no overshoot bound for the recovery from saturation under deadbeat;
-  top_deadbeat_vlimit_sat uses a bound derived from the filter window (measured 0.0054 per unit).
+  `top_deadbeat_vlimit_sat` uses a bound derived from the filter window (measured 0.0054 per unit).
 - Across a change of MIN_PULSE a pulse is only guaranteed the smaller of the old and new values, and
   the guarantee assumes at most one settings change between two compare transfers.
-- The wrap of the records' 16-bit loop counter is not tested (65,536 jobs of one axis).
-- No top-level test refills a slot while its sine and cosine pair is in flight. The case is run by the
-  scheduler's unit test, and the scheduler's bound checker, which runs in every top-level test, asserts
-  that the angles of every issued job belong to its own event.
+- The scheduler's event tags count modulo 4, so a CORDIC backlog longer than four job intervals could
+  let an old result pass as current (found by reading; no test reaches such a backlog).
+- The gate-conflict trip cause cannot be reached at the top level, because the modulator never
+  requests both gates of a leg; only the `prot` unit test drives it.
+- A host reset in which the APB master abandons its transfer and starts a new window read is tested
+  in the host's unit testbench only; the top-level APB master holds its transfer across a reset.
+- The figures of `make pnr` come from one run on the released RTL in which the two equivalence steps
+  stopped on a malformed job file; after the fix those two steps were run again alone on the same
+  netlists and passed. The gate-level closed-loop test ran with the testbench before its APB master
+  was moved off the clock edge, which changed no design file.
+- In the gate-level run the latency monitor, the job scoreboard, the cover points and the bound
+  checkers observe the RTL that runs beside the netlist; the netlist is tied to it by comparing every
+  output in every cycle.
 - The surviving equivalent mutants M31 and M42 are proved with Yosys's equivalence passes
   (`equiv_make`, `equiv_struct`, `equiv_simple`, `equiv_induct`) rather than eqy, whose partitioned
   run did not finish within fifteen minutes on the datapath's normaliser. M36 (a slice truncated to
   the same bits) is waived because neither run finished on the host's register arrays within twenty
   minutes, and M03 (a loop start beyond the array) is waived as before.
-- Synthesis margins move by tens of picoseconds from one run to the next as the tool trades slack for
-  area.
-- The APB checker's cover point for a wait state is hit only by capture window reads, whose tests
-  fail on Verilator, so the coverage data does not count it.
