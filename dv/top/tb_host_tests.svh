@@ -781,6 +781,8 @@ task automatic hx_transfer(input bit host, input int first, input int last, inpu
     else rst_n <= 1'b0;
     repeat (-first) @(posedge clk);
   end
+  // the monitor counts a transfer that ends at this edge; wait for it before taking the count
+  #0.001;
   finished = hx_finished;
   fork
     bus_transfer(write, addr, wdata, 4'hf, rdata, slverr);
