@@ -149,9 +149,11 @@ Checks not yet run in full:
 
 - The last full run of `.ci/run` failed on the formal proofs, which ran out of time beside the test
   list, on the coverage report (five cover points without data from failing runs, and the RAM
-  wrapper's missing exclusion), and on Verilator runs of the reset tests, whose monitor read the
-  design at the clock edge. Each was fixed after that run, and the changed tests passed on the
-  simulator and on Verilator alone, but no full run has followed.
+  wrapper's missing exclusion), on Verilator runs of the reset tests and of `top_sys_hyst_holds`, and
+  on `top_angle_stop`, which ran past the 900-second limit of a run on the loaded machine. After the
+  fixes the reset tests and `top_sys_hyst_holds` passed on both simulators, the five cover points
+  were hit, and a run's limit is 1800 seconds, but no full run has followed. The proofs now run first
+  and alone; they are unchanged since the last release, in which they passed.
 
 Weaknesses found and left:
 
