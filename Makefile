@@ -28,7 +28,7 @@ lint-slang:
 	@grep -q 'Build succeeded: 0 errors, 0 warnings' $(BUILD)/lint_slang.log
 
 test:
-	python3 dv/run_tests.py --seed $(SEED) --jobs $(JOBS) --build $(BUILD)/test $(if $(ONLY),--only $(ONLY)) $(if $(WRITE_TIMES),--write-times $(WRITE_TIMES))
+	python3 dv/run_tests.py --seed $(SEED) --jobs $(JOBS) --build $(BUILD)/test $(if $(ONLY),--only $(ONLY)) $(if $(WRITE_TIMES),--write-times $(WRITE_TIMES)) $(if $(SIM_ONLY),--no-verilator)
 
 elab:
 	@mkdir -p $(BUILD)

@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import fcntl
 import heapq
 import itertools
 import os
@@ -171,11 +172,19 @@ def build_verilator(key, test, build, timeout):
     if os.environ.get("COVERAGE"):
         command += ["--coverage-line", "--coverage-user"]
     log = build / f"vl_build_{key}.log"
+    # runs that share a machine can take turns at the build, which needs several gigabytes
+    lock_path = os.environ.get("VERILATOR_BUILD_LOCK")
+    lock = open(lock_path, "a", encoding="utf-8") if lock_path else None
     try:
+        if lock:
+            fcntl.flock(lock, fcntl.LOCK_EX)
         result = run_group(command, timeout)
     except subprocess.TimeoutExpired:
         log.write_text(f"timed out after {timeout} s\n")
         return None
+    finally:
+        if lock:
+            lock.close()
     log.write_text(result.stdout + result.stderr)
     if result.returncode != 0:
         return None
