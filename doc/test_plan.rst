@@ -558,3 +558,20 @@ Invariants
        one axis that waited behind the jobs of two others and still met its deadline.
      - ``top_sys_cap_ring``, ``top_sys_cap_park``
      - ``cover_inv_job_contended``, ``make formal-sched-safety``, ``make formal-sched-progress``
+   * - INV-4
+     - A long random run of all four axes on a fixed seed (the ``seed`` plusarg): law changes in
+       every direction at random instants, deadbeat and hysteresis targets also in the middle of a
+       step, reference steps, commits of gains and the voltage limit, dead-time, carrier-period and
+       OSR changes while running, driver-fault and threshold trips re-armed with the cause present
+       and gone, park, a core reset and a host reset under host traffic, capture triggers with
+       whole-ring reads, and reads of every status word. The monitors and bound checkers stay
+       silent, every transfer ends within the wait bound of the host interface, every axis is
+       running and back within its tolerance at three carrier points after each disturbance (PI
+       40 samples and deadbeat 16 within 0.0125 per unit, hysteresis 16 samples within its error
+       bound), the ring matches the records sent, and TRIP, APPLIED, PARKED, CAP_TRIGGERED,
+       PROT_TRIPS, the job count and the interrupt lines follow the events applied. The current is
+       not checked after a change from hysteresis to PI, whose integrators start from the voltage
+       measured over the last interval and settle at the integral rate, which the specification
+       leaves open; the run prints the error instead.
+     - ``top_soak``
+     - ``cover_prk_entry_traffic``, ``cover_rst_core_traffic``, ``cover_rst_host_traffic``

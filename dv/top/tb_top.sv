@@ -504,6 +504,7 @@ module tb_top;
   `include "tb_sched_tests.svh"
   `include "tb_plan_control_tests.svh"
   `include "tb_plan_system_tests.svh"
+  `include "tb_soak_tests.svh"
 
   initial begin
     rst_n   = 1'b0;
@@ -558,6 +559,7 @@ module tb_top;
   `SID_TEST("windup_hold", test_windup_hold())
   `SID_TEST("short_hold", test_short_hold())
   `SID_TEST("async_vertex", test_async_vertex())
+  `SID_TEST("soak", test_soak())
 
   `undef SID_TEST
 
