@@ -6,7 +6,7 @@ plan. Each finding below gives the failing case, its severity, the change made a
 covers it. Findings R1 to R13 come from the first review, S1 to S6 from a second review of the plan,
 and F1 from a formal proof. H1 to H3 come from a review of the registered host response, and L1 to L6
 from a review of a bumpless change from hysteresis to deadbeat, each made by a reviewer who had only the
-requirements and the changed part of the specification. C1, D1 and A1 are faults found in testing. A
+requirements and the changed part of the specification. C1, D1, A1 and O1 are faults found in testing. A
 row whose test has not landed, or whose fix is not built, says so. Tests are named as in
 ``dv/tests.txt`` and run by ``make test``.
 
@@ -254,3 +254,13 @@ row whose test has not landed, or whose fix is not built, says so. Tests are nam
      - medium
      - The test runs 10,000 random hysteresis-reference jobs.
      - ``dp_hyst_ref``
+
+   * - O1
+     - With a 16-cycle loop timer every job event refilled a slot in the cycle its deadline was
+       reached, and the scheduler counted the refill but not the late overrun (126 refills, 0 late in
+       2000 cycles). Its late term left out a slot triggered in that cycle, and the refill then
+       replaced the deadline.
+     - medium
+     - A slot whose deadline is reached is counted late also in the cycle of a new job event, with
+       one overrun pulse for the refill and the late count together.
+     - ``sched`` (four events, each at the deadline of the one before), ``top_sys_overrun_coincident``

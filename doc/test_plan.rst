@@ -431,8 +431,8 @@ Scheduler faults and order
    * - SCH-2
      - A missed deadline: the time counter reaches the deadline of a triggered slot or of a job
        whose write point has not come, counted as a late overrun.
-     - ``top_sys_trip_scheduler``, ``top_sys_overrun_coincident`` (known failure: no late count
-       when the deadline meets a refill), ``sched``
+     - ``top_sys_trip_scheduler``, ``top_sys_overrun_coincident`` (a late overrun in the cycle of
+       a refill), ``sched``
      - ``cover_sch_overrun_late``
    * - SCH-3
      - A run of MISSED_LIMIT events without an issued job pulses ``fault.missed``.

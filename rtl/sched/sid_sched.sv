@@ -277,7 +277,7 @@ module sid_sched
       sid_time_t slot_difference;
       slot_difference = time_q - slot_deadline[n];
       slot_passed[n] = !slot_difference[TIME_W-1];
-      late_slot[n] = slot_trig[n] && !slot_late[n] && slot_passed[n] && !trigger[n] && !slot_clear[n];
+      late_slot[n] = slot_trig[n] && !slot_late[n] && slot_passed[n] && !slot_clear[n];
       refill[n] = trigger[n] && slot_trig[n] && !issue_control[n] && !skip[n];
       overrun_now[n] = late_slot[n] || late_run[n] || refill[n];
     end

@@ -860,7 +860,7 @@ module tb_sched;
       clear = !cfg.axis_enable[n] || pm.parked;
       complete = slot[n].trig && slot[n].samples && slot[n].park && slot[n].out;
       skip = complete && (m_bad[n] || !m_valid[n]);
-      late_now = slot[n].trig && !slot[n].late && (cycle >= slot[n].deadline) && !trigger && !clear;
+      late_now = slot[n].trig && !slot[n].late && (cycle >= slot[n].deadline) && !clear;
       late_prev_cycle[n] = late_now || track_late_now[n];
       if (late_now) begin
         e_late[n]++;
@@ -1258,6 +1258,37 @@ module tb_sched;
     check_status("late");
   endtask
 
+  // Every event replaces a slot in the cycle its deadline is reached, so each replaced slot is both
+  // refilled and late, with one pulse for the two.
+  task automatic test_overrun_coincident();
+    localparam int PERIOD = 16;
+    localparam int EVENTS = 4;
+    longint at;
+    sid_word_t overrun;
+    do_reset();
+    enable_axes(4'b0001);
+    at = cycle + 5;
+    for (int i = 0; i < EVENTS; i++) begin
+      schedule_event(0, at + longint'(i * PERIOD), PERIOD);
+    end
+    wait_cycles(EVENTS * PERIOD + 20);
+    overrun = cfg.sched_status[0][ST_OVERRUN-ST_SCHED_FIRST];
+    if (int'(overrun[15:0]) != EVENTS - 1 || int'(overrun[31:16]) != EVENTS) begin
+      fail($sformatf(
+           "coincident overrun: %0d refills and %0d late, expected %0d and %0d",
+           overrun[15:0],
+           overrun[31:16],
+           EVENTS - 1,
+           EVENTS
+           ));
+    end
+    if (o_overrun_pulses[0] != EVENTS) begin
+      fail($sformatf("coincident overrun: %0d pulses, expected %0d", o_overrun_pulses[0], EVENTS));
+    end
+    if (issued_q.size() != 0) fail("coincident overrun: job issued without inputs");
+    check_status("coincident overrun");
+  endtask
+
   task automatic test_skip_missed();
     longint last;
     longint at;
@@ -1638,6 +1669,7 @@ module tb_sched;
     test_coincident();
     test_overrun_refill();
     test_overrun_late();
+    test_overrun_coincident();
     test_skip_missed();
     test_apply_job();
     test_apply_free();

@@ -135,15 +135,6 @@ Features not built yet:
 Tests that fail (they run in every `make test` and are listed in `dv/known_failures.txt`):
 
 - `top_hyst_to_deadbeat`, on both simulators, as above.
-- `top_sys_overrun_coincident`, on both simulators: with a 16-cycle loop timer every event refills a
-  slot in the cycle its deadline is reached, and the specification counts a refill and a late overrun
-  then, but the design counts refills only (126 refills, 0 late in 2000 cycles). By reading, the late
-  term of the scheduler excludes a slot triggered in the same cycle, and the refill then overwrites
-  its deadline; the fix is not made.
-- `top_hyst_track_lim`, on Verilator only: in the limited form the current error reaches the
-  specified bound (0.0528 per unit in beta against a bound of 0.0528, over 109 cycles) while the
-  simulator's run stays inside it. The two simulators draw different modulator noise from the same
-  seed; why the margin (0.96 of the bound in the last release) was lost is not found.
 
 Checks not yet run in full:
 
