@@ -344,6 +344,13 @@ task automatic hyst_set_reference(input int axis, input real id_ref, input real 
   hyst_ref_q = iq_ref;
 endtask
 
+// Plant settings change at the falling edge, because the plant steps at the rising edge, where
+// a test resumes after a wait or a bus transfer, in an order that is not defined.
+task automatic hyst_plant_speed(input int axis, input real speed);
+  @(negedge clk);
+  plant_set_speed(axis, speed);
+endtask
+
 // bring up axis 0 under a hysteresis law with the gate checks armed
 task automatic hyst_bring_up(input axis_setup_t setup, input hyst_setup_t hs,
                             input real speed = HYST_SPEED);
@@ -353,7 +360,7 @@ task automatic hyst_bring_up(input axis_setup_t setup, input hyst_setup_t hs,
   hyst_axis = 0;
   hyst_write_set(0, hs);
   bring_up(4'b0001, setups, 1'b0);
-  plant_set_speed(0, speed);
+  hyst_plant_speed(0, speed);
   hyst_dwell_limit = hs.law == setup.law ? hs.dwell : 0;
   hyst_rate_period = hs.rate_period;
   hyst_burst = hs.burst == 0 ? 1 : hs.burst;
@@ -719,7 +726,7 @@ task automatic test_pi_to_hyst();
   hs = hyst_default(LAW_HYST_VAR);
   hyst_write_set(0, hs);
   bring_up(4'b0001, setups, 1'b0);
-  plant_set_speed(0, HYST_SPEED);
+  hyst_plant_speed(0, HYST_SPEED);
   hyst_dwell_limit = hs.dwell;
   hyst_rate_period = hs.rate_period;
   hyst_burst = hs.burst;
@@ -950,6 +957,7 @@ task automatic test_hyst_trip();
 
   // phase a at 0.75 of full scale against a threshold of 0.6
   bus_write(cfg_addr(0, CFG_SDM_FIRST + 4), {16'(-1229), 16'(1229)});
+  @(negedge clk);
   plant_freeze(0, 1'b1);
   g_axis[0].u_plant.angle = 0.0;
   g_axis[0].u_plant.i_d = 0.75 * CURRENT_FULL_SCALE;
@@ -971,6 +979,7 @@ task automatic test_hyst_trip();
   wait_cycles(20);
   check(u_dut.sw.valid[0] === 1'b0, "hysteresis path still armed after the trip");
   check_stays_safe(1'b0, 2000, "after the trip under hysteresis");
+  @(negedge clk);
   g_axis[0].u_plant.i_d = 0.0;
   plant_freeze(0, 1'b0);
   check(u_driver.violations(0) == 0, "gate driver violations");

@@ -103,7 +103,7 @@ mutants beside the test list (with coverage data), and then the coverage report.
 | comparator-filter output over threshold to all gates of the axis safe (all-off) | at most 10 cycles | 2 cycles, proved from every state | `make formal` (formal-prot-gates) |
 | the same while the axis runs hysteresis | at most 10 cycles | 2 cycles | `make test` (top_hyst_trip) |
 | driver-fault pin to all gates of the axis safe | | 4 cycles, two of them in the synchronizer | `make test` (top_corner_trip_commit, top_corner_trip_gated) |
-| hysteresis current error | the specification's band plus loop-delay bound | at most 0.96 of the bound | `make test` (top_hyst_track_var, top_hyst_track_lim) |
+| hysteresis current error | the specification's band plus loop-delay bound | 0.68 of the bound in the variable form, 0.988 in the limited form | `make test` (top_hyst_track_var, top_hyst_track_lim) |
 | capture pre-trigger history | | 224 records before a fault trigger with 32 after, none missing or repeated | `make test` (top_cap_pretrigger) |
 | CORDIC sine and cosine | at least 24 correct bits | largest error 4.8 LSB of Q2.30 | `make test` (cordic) |
 | clock at the slow corner | 2.5 ns | setup slack +24 ps, layout estimate met with 22 ps to spare; 233,269 cells, 33,002 um2 | `make synth` |
@@ -154,6 +154,12 @@ Weaknesses found and left:
   mid-step voltage, so iq overshoots (0.54 against a 0.35 reference) and settles at the integral rate.
   `top_hyst_to_pi` checks every PI job against the law, not the settling time, which the specification
   does not state.
+- `top_hyst_track_lim` passes at 0.988 of its current-error bound. The bound takes 2/3 Vdc / L as
+  the largest slope of a current, but at the test's speed the back-EMF (12.6 V) takes the beta
+  current to 4.30e-5 per unit per cycle against 4.0e-5, and the modulator's own delay and noise lie
+  outside D. With the modulator models started from random states in a copy of the testbench, two
+  of eight runs went over the bound (1.043 and 1.003 of it). In the overshoots traced, every delay
+  of the path was within the specification's.
 - The specification states no overshoot bound for the recovery from saturation under deadbeat;
   `top_deadbeat_vlimit_sat` uses a bound derived from the filter window (measured 0.0054 per unit).
 - Across a change of MIN_PULSE a pulse is only guaranteed the smaller of the old and new values, and
