@@ -1,4 +1,5 @@
 -f rtl/common/sid_common.f
 -f rtl/cap/sid_cap.f
 -f rtl/cap/sid_cap_sva.f
+dv/unit/common/sid_cap_bench.sv
 dv/unit/cap/tb_cap.sv

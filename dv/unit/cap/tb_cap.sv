@@ -12,7 +12,7 @@ module tb_cap;
   } model_state_e;
 
   logic clk;
-  logic rst_n;
+  logic clk_cap;
   longint cycle;
   int errors;
 
@@ -22,49 +22,12 @@ module tb_cap;
   sid_record_if rec ();
   sid_cap_bus_if bus ();
 
-  logic clk_cap;
-  logic en_cap_q;
-
-  sid_cap u_dut (
-      .clk_i(clk),
-      .clk_cap_i(clk_cap),
-      .rst_ni(rst_n),
-      .cfg(cfg),
-      .pm(pm),
-      .trip(trip),
-      .rec(rec),
-      .bus(bus)
-  );
-
-  // capture clock gate as the power manager drives it
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      en_cap_q <= 1'b1;
-    end else begin
-      en_cap_q <= pm.cap_busy && !pm.parked;
-    end
-  end
-
-  assign pm.en_cap = en_cap_q || !rst_n;
-
-  sid_clock_gate u_gate (
-      .clk_i(clk),
-      .en_i(pm.en_cap),
-      .test_en_i(1'b0),
-      .clk_o(clk_cap)
-  );
-
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
-
   task automatic fail(input string text);
     errors++;
     if (errors < 20) $error("cycle %0d: %s", cycle, text);
   endtask
 
-  // stimulus, driven on the falling edge
+  // stimulus, changed just after a falling edge
   logic tb_rst_n;
   logic tb_arm;
   logic tb_fault_enable;
@@ -79,24 +42,31 @@ module tb_cap;
   logic [7:0] tb_slot;
   logic [1:0] tb_word;
 
-  always @(negedge clk) begin
-    rst_n = tb_rst_n;
-    cfg.cap_ctrl = '0;
-    cfg.cap_ctrl[CAP_CTRL_ARM] = tb_arm;
-    cfg.cap_ctrl[CAP_CTRL_FAULT_TRIGGER] = tb_fault_enable;
-    cfg.cap_ctrl[CAP_CTRL_POST_LSB+:8] = tb_post;
-    cfg.cap_trigger_sw = tb_sw_trigger;
-    cfg.capture_select = tb_select;
-    trip.tripped = tb_tripped;
-    trip.override = tb_tripped;
-    trip.released = '0;
-    pm.parked = tb_parked;
-    rec.valid = tb_rec_valid;
-    rec.data = tb_rec_data;
-    bus.read = tb_read;
-    bus.slot = tb_slot;
-    bus.word = tb_word;
-  end
+  sid_cap_bench #(
+      .NAME("tb_cap"),
+      .WATCHDOG_CYCLES(WATCHDOG_CYCLES)
+  ) u_bench (
+      .clk_o(clk),
+      .clk_cap_o(clk_cap),
+      .rst_ni(tb_rst_n),
+      .arm_i(tb_arm),
+      .fault_trigger_i(tb_fault_enable),
+      .post_i(tb_post),
+      .sw_trigger_i(tb_sw_trigger),
+      .select_i(tb_select),
+      .tripped_i(tb_tripped),
+      .parked_i(tb_parked),
+      .record_valid_i(tb_rec_valid),
+      .record_data_i(tb_rec_data),
+      .read_i(tb_read),
+      .slot_i(tb_slot),
+      .word_i(tb_word),
+      .cfg(cfg),
+      .pm(pm),
+      .trip(trip),
+      .rec(rec),
+      .bus(bus)
+  );
 
   // independent model: records counted from the last arm, slot = count modulo the ring size
   model_state_e m_state;
@@ -281,7 +251,7 @@ module tb_cap;
 
   always @(posedge clk) begin
     if (model_started) begin
-      if (!rst_n) begin
+      if (!tb_rst_n) begin
         model_reset();
         m_parked_prev = pm.parked;
         m_after_reset = 1;
@@ -480,13 +450,6 @@ module tb_cap;
       $display("TEST FAILED tb_cap (%0d errors)", errors);
       $error("tb_cap failed");
     end
-    $finish;
-  end
-
-  initial begin
-    wait (cycle >= WATCHDOG_CYCLES);
-    $display("TEST FAILED tb_cap (watchdog at cycle %0d)", cycle);
-    $error("watchdog");
     $finish;
   end
 

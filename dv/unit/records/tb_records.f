@@ -2,4 +2,5 @@
 -f rtl/cap/sid_cap.f
 -f rtl/cap/sid_cap_sva.f
 dv/model/sid_record_board_pkg.sv
+dv/unit/common/sid_cap_bench.sv
 dv/unit/records/tb_records.sv

@@ -7,7 +7,6 @@ module tb_records;
   localparam int SELECTED = 4'b0111;
 
   logic clk;
-  logic rst_n;
   longint cycle;
   int errors;
   int checks;
@@ -18,42 +17,41 @@ module tb_records;
   sid_record_if rec ();
   sid_cap_bus_if bus ();
 
-  logic clk_cap;
-  logic en_cap_q;
+  // stimulus, changed just after a falling edge
+  logic tb_rst_n;
+  logic tb_arm;
+  logic tb_sw_trigger;
+  logic tb_rec_valid;
+  logic [CAP_RECORD_W-1:0] tb_rec_data;
+  logic tb_read;
+  logic [CAP_SLOT_W-1:0] tb_slot;
+  logic [CAP_WORD_W-1:0] tb_word;
 
-  sid_cap u_dut (
-      .clk_i(clk),
-      .clk_cap_i(clk_cap),
-      .rst_ni(rst_n),
+  sid_cap_bench #(
+      .NAME("records_wrap"),
+      .WATCHDOG_CYCLES(WATCHDOG_CYCLES)
+  ) u_bench (
+      .clk_o(clk),
+      .clk_cap_o(),
+      .rst_ni(tb_rst_n),
+      .arm_i(tb_arm),
+      .fault_trigger_i(1'b0),
+      .post_i(CAP_POST_W'(POST)),
+      .sw_trigger_i(tb_sw_trigger),
+      .select_i(NUM_AXES'(SELECTED)),
+      .tripped_i('0),
+      .parked_i(1'b0),
+      .record_valid_i(tb_rec_valid),
+      .record_data_i(tb_rec_data),
+      .read_i(tb_read),
+      .slot_i(tb_slot),
+      .word_i(tb_word),
       .cfg(cfg),
       .pm(pm),
       .trip(trip),
       .rec(rec),
       .bus(bus)
   );
-
-  // capture clock gate as the power manager drives it
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      en_cap_q <= 1'b1;
-    end else begin
-      en_cap_q <= pm.cap_busy && !pm.parked;
-    end
-  end
-
-  assign pm.en_cap = en_cap_q || !rst_n;
-
-  sid_clock_gate u_gate (
-      .clk_i(clk),
-      .en_i(pm.en_cap),
-      .test_en_i(1'b0),
-      .clk_o(clk_cap)
-  );
-
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
 
   always @(posedge clk) cycle++;
 
@@ -64,34 +62,6 @@ module tb_records;
       if (errors <= 20) $display("cycle %0d: ERROR %s", cycle, message);
     end
   endfunction
-
-  // stimulus, driven on the falling edge
-  logic tb_rst_n;
-  logic tb_arm;
-  logic tb_sw_trigger;
-  logic tb_rec_valid;
-  logic [CAP_RECORD_W-1:0] tb_rec_data;
-  logic tb_read;
-  logic [CAP_SLOT_W-1:0] tb_slot;
-  logic [CAP_WORD_W-1:0] tb_word;
-
-  always @(negedge clk) begin
-    rst_n = tb_rst_n;
-    cfg.cap_ctrl = '0;
-    cfg.cap_ctrl[CAP_CTRL_ARM] = tb_arm;
-    cfg.cap_ctrl[CAP_CTRL_POST_LSB+:8] = 8'(POST);
-    cfg.cap_trigger_sw = tb_sw_trigger;
-    cfg.capture_select = 4'(SELECTED);
-    trip.tripped = '0;
-    trip.override = '0;
-    trip.released = '0;
-    pm.parked = 1'b0;
-    rec.valid = tb_rec_valid;
-    rec.data = tb_rec_data;
-    bus.read = tb_read;
-    bus.slot = tb_slot;
-    bus.word = tb_word;
-  end
 
   task automatic next_cycle();
     @(posedge clk);
@@ -359,13 +329,6 @@ module tb_records;
       $display("TEST FAILED records_wrap (%0d errors, %0d checks)", errors, checks);
       $error("records_wrap failed");
     end
-    $finish;
-  end
-
-  initial begin
-    wait (cycle >= WATCHDOG_CYCLES);
-    $display("TEST FAILED records_wrap (watchdog at cycle %0d)", cycle);
-    $error("watchdog");
     $finish;
   end
 
