@@ -3339,6 +3339,12 @@ A cause whose live condition is high in cycle t and whose bit is set in PROT_ENA
 t+1. CAUSE_RESET ignores its enable: it is latched on every axis in the first cycle after the core reset.
 A latched cause stays latched until it is re-armed.
 
+The modulator forms both requests of a leg from one switching state, the high side only while the
+state is high and the low side only while it is low (see Modulator, Compares and gate requests).
+CAUSE_GATE_CONFLICT is therefore never live in the block as a whole. It is kept to guard the gate stage
+against a faulty request from the modulator, and can be reached only by driving ``gate.request`` of
+``sid_prot`` directly.
+
 Axis n is tripped (``trip.tripped[n]``) in every cycle in which it has a latched cause, or another axis
 m has a latched cause whose bit is set in m's PROT_SCOPE (scope all axes). The scope bit of CAUSE_RESET
 is ignored. ``cfg.evt_trip[n]`` pulses in the first cycle of a trip.

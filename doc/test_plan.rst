@@ -348,11 +348,12 @@ names inside the top and the pins. The trip points watch PROT_LATCHED of every a
      - ``top_sys_trip_scheduler``, ``prot``
      - ``cover_trp_missed``
    * - TRP-12
-     - A gate request for both gates of a leg latches CAUSE_GATE_CONFLICT. The modulator's
-       dead-time stage never requests both gates, so only the unit testbench, which drives the
-       requests itself, reaches this cause; at the top the gate stage's exclusion is the proof.
-     - ``prot``
-     - ``make formal-prot-gates`` (no leg has both gates on at ``gate_o``), proof only at the top
+     - A gate request for both gates of a leg latches CAUSE_GATE_CONFLICT. The modulator never
+       requests both gates of a leg, so the cause cannot be reached at the top by construction
+       (specification, Trip causes). The unit testbench drives the requests itself.
+     - ``prot``, which checks that the cause is latched on every axis
+     - none at the top, where ``a_exclusive`` of ``sid_pwm_checker`` holds in every top-level test.
+       ``make formal-prot-gates`` proves that no leg has both gates on at ``gate_o``
    * - TRP-13
      - The core reset latches CAUSE_RESET on every axis in the first cycle after it.
      - every top-level test, among them ``top_sys_reset_first_access``

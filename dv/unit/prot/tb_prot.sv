@@ -549,6 +549,10 @@ module tb_prot;
     conflict_rate = 300;
     step(3000);
     conflict_rate = 0;
+    for (int n = 0; n < NUM_AXES; n++) begin
+      expect_true(cfg.prot_status[n][0][CAUSE_GATE_CONFLICT], $sformatf(
+                  "axis %0d: gate conflict latched", n));
+    end
     for (int n = 0; n < NUM_AXES; n++) rearm(n);
     step(300);
 

@@ -164,10 +164,20 @@ Weaknesses found and left:
   `top_deadbeat_vlimit_sat` uses a bound derived from the filter window (measured 0.0054 per unit).
 - Across a change of MIN_PULSE a pulse is only guaranteed the smaller of the old and new values, and
   the guarantee assumes at most one settings change between two compare transfers.
-- The scheduler's event tags count modulo 4, so a CORDIC backlog longer than four job intervals could
-  let an old result pass as current (found by reading; no test reaches such a backlog).
-- The gate-conflict trip cause cannot be reached at the top level, because the modulator never
-  requests both gates of a leg; only the `prot` unit test drives it.
+- The event tag of a sine and cosine pair is two bits wide, the number of job events of the axis
+  modulo 4, as the specification gives it (Angle, speed and CORDIC, Event angles and CORDIC
+  requests). It serves only to drop the pairs of replaced events, so a pair is taken for a later event
+  when four job events of its axis come while it is in flight. By reading of the specification's
+  CORDIC figures, a pair is in flight for at most about 160 cycles after its request is presented,
+  and an output pair can be presented one event late, so this needs job events less than about 55
+  cycles apart. At that rate the datapath, which is busy for 56 to 112 cycles per control job,
+  cannot serve even one axis. Its slots are refilled and counted as overruns, which trip the axis
+  when CAUSE_OVERRUN is enabled. The limit is therefore kept, and no test reaches it.
+  The tag does not reach the capture buffer, whose records are told apart by their 16-bit job count.
+- The gate-conflict trip cause cannot be reached at the top level by construction, because the
+  modulator forms both requests of a leg from one switching state (specification, Protection and
+  gate stage, Trip causes). The `prot` unit test drives the requests itself and checks that the cause
+  is latched on every axis.
 - A host reset in which the APB master abandons its transfer and starts a new window read is tested
   in the host's unit testbench only; the top-level APB master holds its transfer across a reset.
 - The figures of `make pnr` come from one run on the released RTL in which the two equivalence steps
