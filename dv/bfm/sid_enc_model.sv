@@ -82,21 +82,31 @@ module sid_enc_model (
   end
 
   // invert one line (0 A, 1 B, 2 Z, 3..5 Hall) for a number of cycles
+  // Changes move 1 ps past a rising edge, where the sampling above would race them.
+  task automatic settle();
+    if (clk_i !== 1'b0) #(1ps);
+  endtask
+
   task automatic glitch(input int line, input int cycles);
+    settle();
     glitch_mask[line] = 1'b1;
     repeat (cycles) @(posedge clk_i);
+    settle();
     glitch_mask[line] = 1'b0;
   endtask
 
   // shift the count; two counts at once is an illegal A and B transition
   task automatic jump(input int counts);
+    settle();
     count_offset = count_offset + longint'(counts);
   endtask
 
   task automatic hall_force(input logic [2:0] code, input int cycles);
+    settle();
     hall_force_code = code;
     hall_forced = 1'b1;
     repeat (cycles) @(posedge clk_i);
+    settle();
     hall_forced = 1'b0;
   endtask
 

@@ -157,7 +157,9 @@ module sid_plant #(
     ch1_o = clip(i_b / current_full_scale);
     ch2_o = clip(i_c / current_full_scale);
     ch3_o = clip(v_dc / vdc_full_scale);
-    angle_o = angle;
+    // the encoder model samples the angle at this edge as well, so it takes the angle of the
+    // step before, whichever of the two runs first
+    angle_o <= angle;
   end
 
 endmodule

@@ -598,13 +598,13 @@ task automatic test_cap_park();
     bus_read(REG_PM_COUNT_BASE + PADDR_W'(4 * i), counts_before[i]);
     measured_before[i] = jsb_en_read[i];
   end
-  g_axis[0].u_plant.speed = 300.0;
+  plant_set_speed(0, 300.0);
   repeat (20) begin
     bus_read_raw(CAP_WINDOW_BASE + PADDR_W'(16 * $urandom_range(0, 20)), data, slverr);
     check(slverr && data == 0, "window read served while parked");
     wait_cycles(500);
   end
-  g_axis[0].u_plant.speed = 0.0;
+  plant_set_speed(0, 0.0);
   for (int i = 0; i < PM_COUNT_WORDS; i++) begin
     bus_read(REG_PM_COUNT_BASE + PADDR_W'(4 * i), counts_after[i]);
     measured_after[i] = jsb_en_read[i];

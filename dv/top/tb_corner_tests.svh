@@ -440,6 +440,7 @@ task automatic test_corner_hall_loop();
 
   // per unit on a speed base of 10,000 rad/s, so the feedforward cancels the back EMF and
   // the cross coupling at speed; W turns turns per cycle into that base
+  plant_settle();
   g_axis[0].u_plant.flux = 0.4e-3;
   setups[0].psi = 0.4e-3 * HALL_SPEED_BASE / VOLTAGE_BASE;
   setups[0].ld = g_axis[0].u_plant.inductance_d * HALL_SPEED_BASE / (VOLTAGE_BASE / CURRENT_BASE);
@@ -552,7 +553,7 @@ task automatic duty_bring_up(output axis_setup_t setup);
   axis_setup_t setups[NUM_AXES];
   foreach (setups[i]) setups[i] = duty_setup();
   setup = setups[0];
-  g_axis[0].u_plant.vdc_source = 40.0;
+  plant_set_supply(0, 40.0);
   plant_freeze(0, 1'b1);
   watchdog_limit = 2_000_000;
   corner_bring_up(4'b0001, setups);

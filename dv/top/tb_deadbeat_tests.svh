@@ -40,6 +40,7 @@ end
 
 // plant values of a machine with the deadbeat inductances
 task automatic plant_machine(input int axis, input real ld, input real lq);
+  plant_settle();
   case (axis)
     0: begin
       g_axis[0].u_plant.inductance_d = ld;
@@ -61,6 +62,7 @@ task automatic plant_machine(input int axis, input real ld, input real lq);
 endtask
 
 task automatic plant_set_angle(input int axis, input real mech_turns);
+  plant_settle();
   case (axis)
     0: g_axis[0].u_plant.angle = mech_turns;
     1: g_axis[1].u_plant.angle = mech_turns;

@@ -895,6 +895,7 @@ task automatic hyst_check_deadbeat_start(input axis_setup_t setup, input longint
   end
   check(previous_event >= 0 && hyst_duty_at(previous_event, alpha, beta),
         "hysteresis to deadbeat: no measured interval before the first deadbeat job");
+  plant_settle();
   theta = TWO_PI * g_axis[0].u_plant.electrical_angle();
   u_d = (alpha * $cos(theta) + beta * $sin(theta)) * g_axis[0].u_plant.vdc_source / VOLTAGE_BASE;
   u_q = (beta * $cos(theta) - alpha * $sin(theta)) * g_axis[0].u_plant.vdc_source / VOLTAGE_BASE;
@@ -959,9 +960,8 @@ task automatic test_hyst_trip();
   bus_write(cfg_addr(0, CFG_SDM_FIRST + 4), {16'(-1229), 16'(1229)});
   @(negedge clk);
   plant_freeze(0, 1'b1);
-  g_axis[0].u_plant.angle = 0.0;
-  g_axis[0].u_plant.i_d = 0.75 * CURRENT_FULL_SCALE;
-  g_axis[0].u_plant.i_q = 0.0;
+  plant_set_angle(0, 0.0);
+  plant_set_currents(0, 0.75 * CURRENT_FULL_SCALE, 0.0);
   flag_at = -1;
   safe_at = -1;
   start = cycle;
@@ -980,6 +980,7 @@ task automatic test_hyst_trip();
   check(u_dut.sw.valid[0] === 1'b0, "hysteresis path still armed after the trip");
   check_stays_safe(1'b0, 2000, "after the trip under hysteresis");
   @(negedge clk);
+  plant_settle();
   g_axis[0].u_plant.i_d = 0.0;
   plant_freeze(0, 1'b0);
   check(u_driver.violations(0) == 0, "gate driver violations");

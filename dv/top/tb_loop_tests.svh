@@ -91,8 +91,16 @@ function automatic axis_setup_t default_setup();
   return setup;
 endfunction
 
+// Plant settings and readings move 1 ps past a rising edge (the drive time of the bus), because
+// the plant steps at that edge, where a test resumes from a wait in an order the language leaves
+// open. From the low phase they go at once, as nothing steps there.
+task automatic plant_settle();
+  if (clk !== 1'b0) #(1ps);
+endtask
+
 // plant access by axis; generate scopes need constant indices
 task automatic plant_set_speed(input int axis, input real mech_turns_per_second);
+  plant_settle();
   case (axis)
     0: g_axis[0].u_plant.speed = mech_turns_per_second;
     1: g_axis[1].u_plant.speed = mech_turns_per_second;
@@ -102,6 +110,7 @@ task automatic plant_set_speed(input int axis, input real mech_turns_per_second)
 endtask
 
 task automatic plant_freeze(input int axis, input bit frozen);
+  plant_settle();
   case (axis)
     0: g_axis[0].u_plant.frozen = frozen;
     1: g_axis[1].u_plant.frozen = frozen;
@@ -110,7 +119,40 @@ task automatic plant_freeze(input int axis, input bit frozen);
   endcase
 endtask
 
+task automatic plant_set_currents(input int axis, input real d, input real q);
+  plant_settle();
+  case (axis)
+    0: begin
+      g_axis[0].u_plant.i_d = d;
+      g_axis[0].u_plant.i_q = q;
+    end
+    1: begin
+      g_axis[1].u_plant.i_d = d;
+      g_axis[1].u_plant.i_q = q;
+    end
+    2: begin
+      g_axis[2].u_plant.i_d = d;
+      g_axis[2].u_plant.i_q = q;
+    end
+    default: begin
+      g_axis[3].u_plant.i_d = d;
+      g_axis[3].u_plant.i_q = q;
+    end
+  endcase
+endtask
+
+task automatic plant_set_supply(input int axis, input real vdc);
+  plant_settle();
+  case (axis)
+    0: g_axis[0].u_plant.vdc_source = vdc;
+    1: g_axis[1].u_plant.vdc_source = vdc;
+    2: g_axis[2].u_plant.vdc_source = vdc;
+    default: g_axis[3].u_plant.vdc_source = vdc;
+  endcase
+endtask
+
 task automatic plant_currents(input int axis, output real d, output real q);
+  plant_settle();
   case (axis)
     0: begin
       d = g_axis[0].u_plant.i_d;
@@ -1131,7 +1173,7 @@ task automatic test_duty_limits();
 
   // the DC-link guard makes V exactly Vmin, so the commands do not carry its noise
   setups[0].vdc_min = 0.9;
-  g_axis[0].u_plant.vdc_source = 40.0;
+  plant_set_supply(0, 40.0);
   plant_freeze(0, 1'b1);
   bring_up(4'b0001, setups);
   wait_jobs(0, 2);
@@ -1433,7 +1475,7 @@ task automatic test_reset_core_running();
   rst_n <= 1'b0;
   wait_cycles(2);
   check_gates_off("in core reset");
-  g_axis[0].u_plant.angle = 0.0;
+  plant_set_angle(0, 0.0);
   wait_cycles(20);
   check_gates_off("in core reset");
   rst_n <= 1'b1;
@@ -1492,7 +1534,7 @@ task automatic test_reset_host_running();
   check(data == 0, $sformatf("latched causes %05h after host reset", data));
 
   // the configuration is gone with the host registers; the datapath state is kept
-  g_axis[0].u_plant.angle = 0.0;
+  plant_set_angle(0, 0.0);
   setup_axis(0, setups[0], 1'b0);
   wait_cycles(300);
   position_rotors(2000.0, 4000);
@@ -1524,9 +1566,8 @@ task automatic test_overcurrent_trip();
   // phase a at 0.75 of full scale against a threshold of 0.6, held by the frozen plant
   bus_write(cfg_addr(0, CFG_SDM_FIRST + 4), {16'(-1229), 16'(1229)});
   plant_freeze(0, 1'b1);
-  g_axis[0].u_plant.angle = 0.0;
-  g_axis[0].u_plant.i_d = 0.75 * CURRENT_FULL_SCALE;
-  g_axis[0].u_plant.i_q = 0.0;
+  plant_set_angle(0, 0.0);
+  plant_set_currents(0, 0.75 * CURRENT_FULL_SCALE, 0.0);
   start = cycle;
   do begin
     bus_read(status_addr(0, ST_PROT_FIRST + 0), data);
@@ -1550,6 +1591,7 @@ task automatic test_overcurrent_trip();
   wait_cycles(10);
   bus_read(status_addr(0, ST_PROT_FIRST + 0), data);
   check(data[CAUSE_CMP_HIGH0], "re-arm cleared a present overcurrent");
+  plant_settle();
   g_axis[0].u_plant.i_d = 0.0;
   wait_cycles(2000);
   bus_write(axis_addr(0, AX_CMD), 32'h1 << AX_CMD_REARM);

@@ -67,7 +67,7 @@ task automatic test_plan_duty_every_leg();
     seen_zero[leg] = 1'b0;
     seen_full[leg] = 1'b0;
   end
-  g_axis[0].u_plant.vdc_source = 40.0;
+  plant_set_supply(0, 40.0);
   plant_freeze(0, 1'b1);
   bring_up(4'b0001, setups);
   wait_jobs(0, 2);

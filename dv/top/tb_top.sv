@@ -305,9 +305,11 @@ module tb_top;
   longint cycle = 0;
   longint watchdog_limit = 400_000;
 
+  // The count steps with a nonblocking write, so a process that resumes at the rising edge reads
+  // the same value on any simulator.
   always @(posedge clk) begin
-    cycle++;
-    if (cycle > watchdog_limit) begin
+    cycle <= cycle + 1;
+    if (cycle + 1 > watchdog_limit) begin
       $error("watchdog: %0d cycles", watchdog_limit);
       errors++;
       finish_test();
