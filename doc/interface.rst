@@ -2666,10 +2666,12 @@ modulator periods), Ic one comparator output interval (OSR modulator periods), 6
 above, and Dg the delay from ``sw.state`` to ``gate_o`` through the modulator's dead-time stage and
 the gate stage, the turn-on dead time included (see Modulator). Under the variable form, and while
 neither the dwell nor the rate limit holds a change, each alpha and beta error therefore stays within
-its half-band plus D times the largest slope of that current, which for the load is about 2/3 Vdc / L
-in per unit. A change held by the dwell or the rate limit adds its wait to D, and a moving reference
-adds its own change over D. Under the limited form the state changes only at sample events, so the
-interval between two sample events is added to D. Overshoot beyond this bound is a fault of the path.
+its half-band plus D times the largest slope of that current, which for the load is at most
+(2/3 Vdc + E) / L in per unit, the largest inverter vector lined up with the back EMF of amplitude E
+across the smaller inductance L. A change held by the dwell or the rate limit adds its wait to D, and
+a moving reference adds its own change over D. Under the limited form the state changes only at
+sample events, so the interval between two sample events is added to D. Overshoot beyond this bound
+is a fault of the path.
 
 Arming and inactive states
 --------------------------

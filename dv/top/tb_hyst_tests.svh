@@ -318,24 +318,29 @@ always @(negedge clk) begin
   end
 end
 
-// fastest change of a phase-frame current in per unit per cycle: two thirds of the DC
-// link across the smaller inductance
+// fastest change of a phase-frame current in per unit per cycle: the largest inverter vector
+// (two thirds of the DC link) in line with the back EMF, across the smaller inductance
 function automatic real hyst_slope(input int axis);
   real inductance;
   real vdc;
+  real back_emf;
   case (axis)
     0: begin
       inductance = g_axis[0].u_plant.inductance_d < g_axis[0].u_plant.inductance_q ?
           g_axis[0].u_plant.inductance_d : g_axis[0].u_plant.inductance_q;
       vdc = g_axis[0].u_plant.vdc_source;
+      back_emf = TWO_PI * g_axis[0].u_plant.speed * real'(g_axis[0].u_plant.pole_pairs)
+          * g_axis[0].u_plant.flux;
     end
     default: begin
       inductance = g_axis[1].u_plant.inductance_d < g_axis[1].u_plant.inductance_q ?
           g_axis[1].u_plant.inductance_d : g_axis[1].u_plant.inductance_q;
       vdc = g_axis[1].u_plant.vdc_source;
+      back_emf = TWO_PI * g_axis[1].u_plant.speed * real'(g_axis[1].u_plant.pole_pairs)
+          * g_axis[1].u_plant.flux;
     end
   endcase
-  return 2.0 / 3.0 * vdc / inductance * CYCLE_TIME / CURRENT_BASE;
+  return (2.0 / 3.0 * vdc + magnitude_of(back_emf)) / inductance * CYCLE_TIME / CURRENT_BASE;
 endfunction
 
 task automatic hyst_set_reference(input int axis, input real id_ref, input real iq_ref);
@@ -416,7 +421,7 @@ task automatic hyst_measure(input int cycles, input axis_setup_t setup, input hy
   hyst_gate_check = 1'b0;
   rate = real'(hyst_changes) / (real'(cycles) * CYCLE_TIME) / 1000.0;
   note($sformatf(
-       "%s: current error against the path's reference alpha %.4f beta %.4f per unit, bound %.4f (half-band and D = %0d cycles at slope %.6f per cycle) plus the reference's change over D (largest %.4f)%s, worst error over bound %.3f; against the commanded reference %.4f %.4f",
+       "%s: current error against the path's reference alpha %.4f beta %.4f per unit, bound %.4f (half-band and D = %0d cycles at slope %.4e per cycle) plus the reference's change over D (largest %.4f)%s, worst error over bound %.3f; against the commanded reference %.4f %.4f",
        label, hyst_worst_alpha, hyst_worst_beta, hyst_fixed_alpha, hyst_delay,
        hyst_slope(hyst_axis), hyst_move_largest,
        hyst_held_seen ? $sformatf(" plus %.4f for held changes", hyst_held_term) : "",
