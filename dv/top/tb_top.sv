@@ -414,7 +414,11 @@ module tb_top;
     bus_tickets++;
     bus_requests.push_back('{write, addr, data, strobe, bus_prot});
     ->bus_push;
-    wait (bus_served > ticket);
+
+    // Wait on the count alone, not on an expression of the local ticket. Verilator inlines this
+    // task at every call and gave each copy of such a wait a trigger of its own, thousands of them
+    // evaluated at every step, which made it run top tests fifteen times slower than needed.
+    while (bus_served <= ticket) @(bus_served);
     rdata  = bus_results[ticket];
     slverr = bus_errors[ticket];
     bus_results.delete(ticket);
