@@ -116,10 +116,16 @@ def timed(times, key, function, *args):
     return result
 
 
-def run_group(command, timeout):
+def run_group(command, timeout, niceness=0):
     """Run a command in a process group of its own, so a time-out ends its compilers too."""
+    # The group stays in this session. A session of its own would be a scheduler autogroup of its
+    # own, and the kernel shares the processors evenly between autogroups whatever their job
+    # counts and nice values, so a build with eight compilers got about the share of one run.
+    if niceness:
+        command = ["nice", "-n", str(niceness), *command]
+    group = dict(process_group=0) if sys.version_info >= (3, 11) else dict(preexec_fn=os.setpgrp)
     with subprocess.Popen(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.PIPE,
-                          text=True, start_new_session=True) as process:
+                          text=True, **group) as process:
         try:
             stdout, stderr = process.communicate(timeout=timeout)
         except subprocess.TimeoutExpired:
@@ -137,7 +143,7 @@ def judge(result, log):
     return passed
 
 
-def run_sim(test, build, template, seed, timeout):
+def run_sim(test, build, template, seed, timeout, niceness):
     command = template.format(
         flist=test["flist"],
         top=test["top"],
@@ -154,44 +160,72 @@ def run_sim(test, build, template, seed, timeout):
         command += " " + random_template.format(seed=seed, module=test["random_init"])
     log = build / f"sim_{test['name']}.log"
     try:
-        result = run_group(shlex.split(command), timeout)
+        result = run_group(shlex.split(command), timeout, niceness)
     except subprocess.TimeoutExpired:
         log.write_text(f"timed out after {timeout} s\n")
         return False, log
     return judge(result, log), log
 
 
-def build_verilator(key, test, build, timeout):
+def take_build_slot(path):
+    """Hold one of three build slots, the lock of the named file or of its siblings ending in .2
+    and .3."""
+    handles = [open(name, "a", encoding="utf-8")  # pylint: disable=consider-using-with
+               for name in (path, path + ".2", path + ".3")]
+    while True:
+        for handle in handles:
+            try:
+                fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
+            except OSError:
+                continue
+            for other in handles:
+                if other is not handle:
+                    other.close()
+            return handle
+        time.sleep(5)
+
+
+def build_verilator(key, test, build, timeout, jobs, niceness):
     mdir = build / f"vl_{key}"
-    command = [
-        "verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-        "-O1", "--x-assign", "unique", "--x-initial", "unique", "-j", "4",
+    model = f"V{test['top']}"
+    # Verilation and the C++ compile run apart, so that the memory of the first is free before
+    # the second starts. The compile gets twice as many files as jobs, because one file per job
+    # left a single large file compiling long after the others had ended.
+    verilate = [
+        "verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
+        "-Wno-style", "-O1", "--x-assign", "unique", "--x-initial", "unique",
+        "--verilate-jobs", str(min(jobs, 4)), "--output-groups", str(2 * jobs),
         "-f", test["flist"], "--top-module", test["top"], "-Mdir", str(mdir),
         *test["c_files"],
     ]
     if os.environ.get("COVERAGE"):
-        command += ["--coverage-line", "--coverage-user"]
+        verilate += ["--coverage-line", "--coverage-user"]
+    compile_model = ["make", "-C", str(mdir), "-f", f"{model}.mk", "-j", str(jobs), model]
     log = build / f"vl_build_{key}.log"
     # runs that share a machine can take turns at the build, which needs several gigabytes
     lock_path = os.environ.get("VERILATOR_BUILD_LOCK")
-    lock = open(lock_path, "a", encoding="utf-8") if lock_path else None
+    lock = take_build_slot(lock_path) if lock_path else None
+    text = ""
     try:
-        if lock:
-            fcntl.flock(lock, fcntl.LOCK_EX)
-        result = run_group(command, timeout)
+        start = time.monotonic()
+        for step in (verilate, compile_model):
+            result = run_group(step, max(1.0, timeout - (time.monotonic() - start)), niceness)
+            text += result.stdout + result.stderr
+            if result.returncode != 0:
+                break
     except subprocess.TimeoutExpired:
-        log.write_text(f"timed out after {timeout} s\n")
+        log.write_text(text + f"timed out after {timeout} s\n")
         return None
     finally:
         if lock:
             lock.close()
-    log.write_text(result.stdout + result.stderr)
+    log.write_text(text)
     if result.returncode != 0:
         return None
-    return mdir / f"V{test['top']}"
+    return mdir / model
 
 
-def run_verilator(test, binary, build, seed, timeout):
+def run_verilator(test, binary, build, seed, timeout, niceness):
     log = build / f"vl_{test['name']}.log"
     if binary is None:
         log.write_text("verilator build failed\n")
@@ -203,7 +237,7 @@ def run_verilator(test, binary, build, seed, timeout):
     if os.environ.get("COVERAGE"):
         command.append(f"+verilator+coverage+file+{build}/cov_{test['name']}.dat")
     try:
-        result = run_group(command, timeout)
+        result = run_group(command, timeout, niceness)
     except subprocess.TimeoutExpired:
         log.write_text(f"timed out after {timeout} s\n")
         return False, log
@@ -221,6 +255,7 @@ def main():
     parser.add_argument("--build-timeout", type=int, default=2400)
     parser.add_argument("--only", default="")
     parser.add_argument("--no-verilator", action="store_true")
+    parser.add_argument("--nice", type=int, default=5)
     parser.add_argument("--times", default="dv/test_times.txt")
     parser.add_argument("--write-times", default="")
     options = parser.parse_args()
@@ -264,17 +299,27 @@ def main():
                     builds[key] = [test, 0.0, 0.0]
                 builds[key][1] = max(builds[key][1], run)
                 builds[key][2] += run
+
+        # The build that ends last decides when the whole run ends. It takes every job and keeps
+        # the normal priority, as do its runs, and every other task runs at a lower one.
+        chains = {key: weight(f"build:{key}", total) + longest
+                  for key, (test, longest, total) in builds.items()}
+        critical = max(chains, key=chains.get) if chains else None
+
+        def niceness(key=None):
+            return 0 if critical is None or key == critical else options.nice
+
         build_futures = {}
         for key, (test, longest, total) in builds.items():
-            future = pool.submit(weight(f"build:{key}", total) + longest, timed, measured,
-                                 f"build:{key}", build_verilator, key, test, build,
-                                 options.build_timeout)
+            jobs = max(4, options.jobs) if key == critical else max(2, min(4, options.jobs // 2))
+            future = pool.submit(chains[key], timed, measured, f"build:{key}", build_verilator,
+                                 key, test, build, options.build_timeout, jobs, niceness(key))
             build_futures[future] = key
         futures = {}
         for test in tests:
             name = f"sim:{test['name']}"
             futures[pool.submit(weight(name), timed, measured, name, run_sim, test, build,
-                                template, options.seed, options.timeout)] = name
+                                template, options.seed, options.timeout, niceness())] = name
         for done in concurrent.futures.as_completed(build_futures):
             key = build_futures[done]
             binary = done.result()
@@ -283,7 +328,8 @@ def main():
                     continue
                 name = f"verilator:{test['name']}"
                 futures[pool.submit(weight(name), timed, measured, name, run_verilator, test,
-                                    binary, build, options.seed, options.timeout)] = name
+                                    binary, build, options.seed, options.timeout,
+                                    niceness(key))] = name
         for future, name in futures.items():
             outcomes[name] = future.result()
     finally:
