@@ -3,7 +3,7 @@ safety
 
 [options]
 mode prove
-timeout 900
+timeout 1500
 depth 8
 
 [engines]

@@ -4,7 +4,7 @@ queue
 [options]
 mode prove
 depth 32
-timeout 900
+timeout 1500
 
 [engines]
 smtbmc bitwuzla

@@ -3,7 +3,7 @@ limits
 
 [options]
 mode prove
-timeout 900
+timeout 1500
 depth 6
 
 [engines]

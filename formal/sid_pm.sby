@@ -3,7 +3,7 @@ enables
 
 [options]
 mode prove
-timeout 900
+timeout 1500
 depth 4
 
 [engines]

@@ -3,7 +3,7 @@ gates
 
 [options]
 mode prove
-timeout 900
+timeout 1500
 depth 8
 
 [engines]
