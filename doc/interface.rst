@@ -2869,7 +2869,7 @@ Ports
        STATUS words 40 to 47
    * - ``events``
      - ``sid_event_if.pwm``
-     - drives ``sample_event``, ``job_event``, ``deadline``, ``load_point``, ``compares_ready``
+     - drives ``sample_event``, ``job_event``, ``deadline`` and ``compares_ready``
    * - ``vref``
      - ``sid_vref_if.pwm``
      - ``valid``, ``law``, ``v_alpha``, ``v_beta`` from the datapath
@@ -2878,13 +2878,13 @@ Ports
      - ``current_pos``, ``current_neg`` per phase, for dead-time compensation
    * - ``sw``
      - ``sid_switch_if.pwm``
-     - switching states of the hysteresis path; drives ``hyst_active``, ``ontime`` and ``ontime_valid``
+     - switching states of the hysteresis path; drives ``hyst_active`` and ``ontime``
    * - ``trip``
      - ``sid_trip_if.unit``
      - ``released``
    * - ``gate``
      - ``sid_gate_if.pwm``
-     - drives ``request``, ``running``, ``dead_high`` and ``dead_low``
+     - drives ``request``, ``dead_high`` and ``dead_low``
    * - ``pm``
      - ``sid_pm_if.unit``
      - ``en_axis``, ``parked``
@@ -2910,7 +2910,7 @@ that vertex the carrier value of the new P. P comes from three places, in this p
 #. The PERIOD latched with the compares (see Reference stage) takes effect at the vertex at which the
    compares are transferred. Compares whose PERIOD differs from P are transferred only at a zero
    vertex (see Load points), so P changes only there while the gates run.
-#. While ``gate.running`` is low, P takes the active PRM_PERIOD at every zero vertex.
+#. While the running flag (see Gate enable) is low, P takes the active PRM_PERIOD at every zero vertex.
 #. Otherwise P holds.
 
 After reset and on every ``cfg.restart`` pulse (the four modulators see the same pulse) the carrier
@@ -2958,7 +2958,7 @@ t+2 follows the carrier in cycle t. Both requests of a phase are low while the p
 Gate enable).
 
 For the gate stage's dead-time guard the modulator drives ``gate.dead_high[AXIS][k]`` and
-``gate.dead_low[AXIS][k]``: D_H and D_L in use by phase k while ``running`` is high and the phase is
+``gate.dead_low[AXIS][k]``: D_H and D_L in use by phase k while the running flag is high and the phase is
 started, and DT_HIGH and DT_LOW of CFG_PWM_DEAD otherwise. Both are registers of the axis clock or
 configuration words, so they hold while the axis clock is stopped.
 
@@ -2968,7 +2968,7 @@ Reference stage
 In the cycle v in which ``vref.valid[AXIS]`` is high the stage samples ``v_alpha``, ``v_beta``, ``law``,
 the active PRM_PERIOD (clamped to 16 or more, written P' below), ``comp.current_pos`` and
 ``current_neg`` of the axis, and DT_HIGH, DT_LOW, MIN_PULSE and AMOUNT from the CFG words. It also
-samples the loaded settings: DT_HIGH, DT_LOW and MIN_PULSE of the last transfer when ``running`` is high
+samples the loaded settings: DT_HIGH, DT_LOW and MIN_PULSE of the last transfer when the running flag is high
 in cycle v, and the values just sampled from the CFG words otherwise (old values DT_HIGH0, DT_LOW0 and
 MIN0 below). The compares are computed in integers with 17 fraction bits
 (a1, a2 are v_alpha and v_beta as 16-bit signed integers, ``>>>`` is an arithmetic shift, which rounds
@@ -3025,14 +3025,14 @@ The load mode is PRM_MODE.load_mode of the active set.
    * - LOAD_IMMEDIATE
      - the cycle after ``compares_ready``
 
-``event.load_point[AXIS]`` is high in every load-point cycle of a vertex mode, and under immediate load
-in each cycle that follows a transfer. The shadow is transferred into a load-point cycle when, in the
-cycle before, it held compares that had not been transferred (``compares_ready`` in that cycle
-counts) and ``running`` was not being cleared (see Gate enable). Compares ready in cycle r therefore load
-at a load point in cycle r+1 at the earliest, and under immediate load in cycle r+1.
+The shadow is transferred into a load-point cycle when, in the cycle before, it held compares that
+had not been transferred (``compares_ready`` in that cycle counts) and the running flag was not being
+cleared (see Gate enable). Compares ready in cycle r therefore load at a load point in cycle r+1 at the
+earliest, and under immediate load in cycle r+1. PWM_COUNT [15:0] counts the transfers and shows each
+new count from the cycle that the compares were transferred into.
 
 Compares whose P' differs from the P in use are the exception: they are transferred only into a zero
-vertex (not a restart cycle), whatever the load mode, and ``load_point`` does not mark that transfer.
+vertex (not a restart cycle), whatever the load mode.
 At a zero vertex the pulse that spans the change is a high pulse of c cycles on each side, which does not
 depend on P, and the low pulse that follows lies wholly in the new period.
 
@@ -3066,8 +3066,8 @@ whose compare is 0 or at least P but whose state differs is released at the next
 Gate enable
 -----------
 
-``gate.running[AXIS]`` goes high at the first transfer of compares written since it was last cleared,
-and is high in that load-point cycle. It is cleared, and the shadow emptied, in the cycle after any of:
+The running flag of the axis (PWM_CARRIER bit 17) goes high at the first transfer of compares written
+since it was last cleared, and is high in that load-point cycle. It is cleared, and the shadow emptied, in the cycle after any of:
 
 * ``cfg.axis_enable[AXIS]`` low, ``pm.parked`` high or ``pm.en_axis[AXIS]`` low (held clear while any
   of them lasts);
@@ -3076,16 +3076,16 @@ and is high in that load-point cycle. It is cleared, and the shadow emptied, in 
   lost lock.
 
 Compares count as written when their ``compares_ready`` comes after the last cycle with a cause, even
-if their ``vref.valid`` came before it. While ``running`` is low every request is low.
+if their ``vref.valid`` came before it. While the running flag is low every request is low.
 
 After a loss of lock the samples of the axis are unsettled for three decimations and no job is issued
-for them, so the compares that set ``running`` again come from the first job issued after the samples
+for them, so the compares that set the running flag again come from the first job issued after the samples
 have settled, or from a job that was already in the datapath at the pulse. A ``job_event`` that brings
-no new compares (a job that was not issued or was late) does not clear ``running``. The compares in use
+no new compares (a job that was not issued or was late) does not clear the running flag. The compares in use
 hold, and a run of sample events without an issued job is a trip cause of protection.
 
-After ``running`` rises each phase starts separately, so that its first pulse and gap are whole. With
-c its compare in use, a phase starts in the first cycle with ``running`` high that is the cycle
+After the running flag rises each phase starts separately, so that its first pulse and gap are whole.
+With c its compare in use, a phase starts in the first cycle with the running flag high that is the cycle
 x = 2P - c for 0 < c < P, the zero vertex for c = 0, or the period vertex for c >= P, which is
 where a high or low stretch of the carrier begins. Under a hysteresis law it starts at once. Its requests stay
 low until then, and its dead-time history counts from the cycles before, so a high-side pulse that
@@ -3150,8 +3150,8 @@ the dead time, the gate stage's guard and every override apply to it as to the c
 (PWM_CARRIER bit 21); it is low after reset.
 
 In every law, each phase counts the cycles in which its switching state is high. At the end of each
-``sample_event`` cycle the three counts (saturating at 65535) go to ``sw.ontime[AXIS][k]``, which then
-hold until the next event, and ``sw.ontime_valid[AXIS]`` is high in the following cycle. A count covers
+``sample_event`` cycle the three counts (saturating at 65535) go to ``sw.ontime[AXIS][k]``, which
+change in the following cycle and then hold until the next event. A count covers
 the cycles from one sample event up to the cycle before the next. The axis clock must run for the count to
 advance.
 
@@ -3208,7 +3208,7 @@ Status
    * - 40
      - PWM_CARRIER
      - [15:0], [16], [17], [20:18], [21], [22]
-     - carrier value; 1 on the rising half; ``running``; phases started; hysteresis law in use; the
+     - carrier value; 1 on the rising half; running flag; phases started; hysteresis law in use; the
        shadow holds compares for a new PERIOD that wait for the zero vertex
    * - 41
      - PWM_PERIOD
@@ -3240,7 +3240,7 @@ Reset
 
 A core reset restarts the carrier at PHASE with the active PRM_PERIOD, restarts the loop timer, drops
 pending events (the first cycle after the reset is not a carrier point, even at PHASE = 0), empties the shadow, sets every compare in use and target to 0, the switching states to
-0 and the on-time counts to 0, and clears ``running``. The modulator then needs fresh compares before it
+0 and the on-time counts to 0, and clears the running flag. The modulator then needs fresh compares before it
 requests any gate. A reset of the host alone changes the configuration words and the active set, which
 take effect as listed above.
 

@@ -55,7 +55,6 @@ module sid_prot_formal
     faults.encoder = encoder;
     faults.overrun = overrun;
     faults.missed = missed;
-    gate.running = '1;
     pm.parked = parked;
   end
 

@@ -75,7 +75,6 @@ module sid_sched_formal
     pm.parked = parked;
     events.job_event = job_event;
     events.sample_event = '0;
-    events.load_point = '0;
     events.compares_ready = compares_ready;
     vref.valid = vref_valid;
     sample.valid = sample_valid;

@@ -23,13 +23,12 @@ module sid_cover_control
     input logic [NUM_AXES-1:0] evt_index_i,
     input sid_word_t dp_status_i[NUM_AXES][ST_DP_WORDS],
     input sid_word_t enc_status_i[NUM_AXES][ST_ENC_WORDS],
+    input sid_word_t pwm_status_i[NUM_AXES][ST_PWM_WORDS],
 
     // modulator, protection and power manager
     input logic [NUM_AXES-1:0] sample_event_i,
     input logic [NUM_AXES-1:0] job_event_i,
-    input logic [NUM_AXES-1:0] load_point_i,
     input logic [GATES_PER_AXIS-1:0] request_i[NUM_AXES],
-    input logic [NUM_AXES-1:0] running_i,
     input logic [DEAD_W-1:0] dead_high_i[NUM_AXES][NUM_LEGS],
     input logic [DEAD_W-1:0] dead_low_i[NUM_AXES][NUM_LEGS],
     input logic [NUM_AXES-1:0] tripped_i,
@@ -43,6 +42,12 @@ module sid_cover_control
   localparam int LAW_CLASS_HYST = 2;
   localparam int RUN_W = 18;
   localparam int GAP_W = 8;
+  localparam int PWM_CARRIER = 0;
+  localparam int PWM_PERIOD = 1;
+  localparam int PWM_COUNT = 4;
+  localparam int PWM_RISING = 16;
+  localparam int PWM_RUNNING = 17;
+  localparam int TRANSFER_W = 16;
 
   function automatic int law_class(input sid_law_e law);
     case (law)
@@ -70,6 +75,25 @@ module sid_cover_control
   logic [DIV_W-1:0] div_q;
   logic [NUM_AXES-1:0] tripped_q;
 
+  // running flag and compare transfers of the modulator
+  logic [TRANSFER_W-1:0] transfers_q[NUM_AXES];
+  logic [NUM_AXES-1:0] running;
+  logic [NUM_AXES-1:0] transfer;
+  logic [NUM_AXES-1:0] zero_vertex;
+  logic [NUM_AXES-1:0] period_vertex;
+
+  always_comb begin
+    for (int axis = 0; axis < NUM_AXES; axis++) begin
+      sid_word_t carrier;
+      carrier = pwm_status_i[axis][PWM_CARRIER];
+      running[axis] = carrier[PWM_RUNNING];
+      transfer[axis] = pwm_status_i[axis][PWM_COUNT][TRANSFER_W-1:0] != transfers_q[axis];
+      zero_vertex[axis] = carrier[PWM_RISING] && carrier[PERIOD_W-1:0] == '0;
+      period_vertex[axis] = !carrier[PWM_RISING]
+          && carrier[PERIOD_W-1:0] == pwm_status_i[axis][PWM_PERIOD][PERIOD_W-1:0];
+    end
+  end
+
   // encoder position and cycles since its last count
   logic [23:0] position_q[NUM_AXES];
   logic [GAP_W-1:0] count_gap[NUM_AXES];
@@ -84,6 +108,7 @@ module sid_cover_control
       osr_q[axis] <= cfg_i[axis][CFG_SDM_FIRST][OSR_W-1:0];
       period_q[axis] <= prm_i[axis][PRM_PERIOD][PERIOD_W-1:0];
       position_q[axis] <= enc_status_i[axis][0][23:0];
+      transfers_q[axis] <= pwm_status_i[axis][PWM_COUNT][TRANSFER_W-1:0];
     end
     div_q <= sdm_div_i;
     tripped_q <= tripped_i;
@@ -132,13 +157,13 @@ module sid_cover_control
       // legs held at one side
       for (int axis = 0; axis < NUM_AXES; axis++) begin
         for (int leg = 0; leg < NUM_LEGS; leg++) begin
-          if (running_i[axis] && !override_i[axis] && !hyst_active_i[axis]
+          if (running[axis] && !override_i[axis] && !hyst_active_i[axis]
               && !request_i[axis][2*leg] && request_i[axis][2*leg+1]) begin
             if (low_run[axis][leg] != '1) low_run[axis][leg] <= low_run[axis][leg] + 1'b1;
           end else begin
             low_run[axis][leg] <= '0;
           end
-          if (running_i[axis] && !override_i[axis] && !hyst_active_i[axis]
+          if (running[axis] && !override_i[axis] && !hyst_active_i[axis]
               && request_i[axis][2*leg] && !request_i[axis][2*leg+1]) begin
             if (high_run[axis][leg] != '1) high_run[axis][leg] <= high_run[axis][leg] + 1'b1;
           end else begin
@@ -204,12 +229,12 @@ module sid_cover_control
     osr_running = 1'b0;
     period_running = 1'b0;
     for (int axis = 0; axis < NUM_AXES; axis++) begin
-      if (running_i[axis] && cfg_i[axis][CFG_SDM_FIRST][OSR_W-1:0] != osr_q[axis])
+      if (running[axis] && cfg_i[axis][CFG_SDM_FIRST][OSR_W-1:0] != osr_q[axis])
         osr_running = 1'b1;
-      if (running_i[axis] && prm_i[axis][PRM_PERIOD][PERIOD_W-1:0] != period_q[axis])
+      if (running[axis] && prm_i[axis][PRM_PERIOD][PERIOD_W-1:0] != period_q[axis])
         period_running = 1'b1;
     end
-    divider_running = running_i != '0 && sdm_div_i != div_q;
+    divider_running = running != '0 && sdm_div_i != div_q;
   end
 
   // trips
@@ -243,10 +268,10 @@ module sid_cover_control
       end
     end
     hall_job = job_issue_i && job_kind_i == JOB_CONTROL && angle_src_i[job_axis_i] == ANGLE_HALL
-        && running_i[job_axis_i];
+        && running[job_axis_i];
   end
 
-  // load points and sample events by mode while the gates run
+  // transfers at the load points of each mode and sample events by mode while the gates run
   logic [3:0] load_by_mode;
   logic [3:0] sample_by_mode;
   logic timer_job;
@@ -258,10 +283,17 @@ module sid_cover_control
     for (int axis = 0; axis < NUM_AXES; axis++) begin
       sid_prm_mode_t mode;
       mode = sid_prm_mode_t'(prm_i[axis][PRM_MODE]);
-      if (running_i[axis] && load_point_i[axis]) load_by_mode[mode.load_mode] = 1'b1;
-      if (running_i[axis] && sample_event_i[axis] && !mode.async_enable)
+      if (running[axis] && transfer[axis]) begin
+        case (mode.load_mode)
+          LOAD_ZERO: load_by_mode[LOAD_ZERO] |= zero_vertex[axis];
+          LOAD_PERIOD: load_by_mode[LOAD_PERIOD] |= period_vertex[axis];
+          LOAD_BOTH: load_by_mode[LOAD_BOTH] |= zero_vertex[axis] || period_vertex[axis];
+          default: load_by_mode[mode.load_mode] = 1'b1;
+        endcase
+      end
+      if (running[axis] && sample_event_i[axis] && !mode.async_enable)
         sample_by_mode[mode.sample_mode] = 1'b1;
-      if (running_i[axis] && job_event_i[axis] && !sample_event_i[axis] && mode.async_enable)
+      if (running[axis] && job_event_i[axis] && !sample_event_i[axis] && mode.async_enable)
         timer_job = 1'b1;
     end
   end

@@ -20,6 +20,7 @@ module sid_cover_system
     input sid_word_t prot_status_i[NUM_AXES][ST_PROT_WORDS],
     input sid_word_t sched_status_i[NUM_AXES][ST_SCHED_WORDS],
     input sid_word_t hyst_status_i[NUM_AXES][ST_HYST_WORDS],
+    input sid_word_t pwm_status_i[NUM_AXES][ST_PWM_WORDS],
     input logic cap_trigger_sw_i,
     input sid_word_t cap_status_i,
 
@@ -28,7 +29,6 @@ module sid_cover_system
     input logic [NUM_AXES-1:0] missed_i,
     input logic [CH_PER_AXIS-1:0] over_high_i[NUM_AXES],
     input logic [CH_PER_AXIS-1:0] under_low_i[NUM_AXES],
-    input logic [NUM_AXES-1:0] running_i,
     input logic [DEAD_W-1:0] dead_high_i[NUM_AXES][NUM_LEGS],
     input logic [DEAD_W-1:0] dead_low_i[NUM_AXES][NUM_LEGS],
     input logic job_issue_i,
@@ -61,6 +61,8 @@ module sid_cover_system
   localparam int REARM_SETTLE = 3;
   localparam int PIN_TRIP_BOUND = 4;
   localparam int COUNT_W = 16;
+  localparam int PWM_CARRIER = 0;
+  localparam int PWM_RUNNING = 17;
 
   // level causes, which a re-arm clears only once their condition is gone
   localparam logic [NUM_CAUSES-1:0] LEVEL_CAUSES =
@@ -82,6 +84,13 @@ module sid_cover_system
                                                           input int axis);
     return gates[GATES_PER_AXIS*axis+:GATES_PER_AXIS];
   endfunction
+
+  // running flags of the modulators
+  logic [NUM_AXES-1:0] running;
+
+  always_comb begin
+    for (int n = 0; n < NUM_AXES; n++) running[n] = pwm_status_i[n][PWM_CARRIER][PWM_RUNNING];
+  end
 
   // latched causes, newly latched in this cycle on any axis
   logic [NUM_CAUSES-1:0] latched[NUM_AXES];
@@ -216,7 +225,7 @@ module sid_cover_system
         if (!tripped_i[n]) begin
           short_watch[n] <= 1'b0;
         end else if (trip_start[n]) begin
-          short_watch[n] <= safe_state_i[n] == SAFE_LOW_SHORT && running_i[n]
+          short_watch[n] <= safe_state_i[n] == SAFE_LOW_SHORT && running[n]
               && axis_gates(gate_i, n) != '0;
         end
       end
@@ -234,7 +243,7 @@ module sid_cover_system
 
     cover_trp_safe_all_off :
     cover property (@(posedge clk_i) disable iff (!rst_ni)
-        trip_start[n] && running_i[n] && gates != '0 && safe_state_i[n] == SAFE_ALL_OFF
+        trip_start[n] && running[n] && gates != '0 && safe_state_i[n] == SAFE_ALL_OFF
         ##2 tripped_i[n] && gates == '0) hits["cover_trp_safe_all_off"]++;
 
     cover_trp_safe_low_short :
@@ -524,7 +533,7 @@ module sid_cover_system
       exit_watch <= 1'b0;
     end else if (parked_i) begin
       exit_watch <= axis_enable_i != '0;
-    end else if (running_i != '0) begin
+    end else if (running != '0) begin
       exit_watch <= 1'b0;
     end
   end
@@ -532,25 +541,25 @@ module sid_cover_system
   logic [NUM_AXES-1:0] running_q;
 
   always_ff @(posedge clk_i) begin
-    running_q <= rst_ni ? running_i : '0;
+    running_q <= rst_ni ? running : '0;
   end
 
   cover_prk_entry_traffic :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      !parked_i && running_i != '0 ##1 parked_i) hits["cover_prk_entry_traffic"]++;
+      !parked_i && running != '0 ##1 parked_i) hits["cover_prk_entry_traffic"]++;
 
   cover_prk_exit_traffic :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      exit_watch && !parked_i && (running_i & ~running_q) != '0) hits["cover_prk_exit_traffic"]++;
+      exit_watch && !parked_i && (running & ~running_q) != '0) hits["cover_prk_exit_traffic"]++;
 
   // each reset alone while gates switch, and an APB access in the first cycle after it
   cover_rst_core_traffic :
   cover property (@(posedge clk_i)
-      rst_ni && presetn_i && running_i != '0 ##1 !rst_ni && presetn_i) hits["cover_rst_core_traffic"]++;
+      rst_ni && presetn_i && running != '0 ##1 !rst_ni && presetn_i) hits["cover_rst_core_traffic"]++;
 
   cover_rst_host_traffic :
   cover property (@(posedge clk_i)
-      rst_ni && presetn_i && running_i != '0 ##1 rst_ni && !presetn_i) hits["cover_rst_host_traffic"]++;
+      rst_ni && presetn_i && running != '0 ##1 rst_ni && !presetn_i) hits["cover_rst_host_traffic"]++;
 
   cover_rst_core_first_access :
   cover property (@(posedge clk_i) !rst_ni && presetn_i ##1 rst_ni && presetn_i && psel_i) hits["cover_rst_core_first_access"]++;

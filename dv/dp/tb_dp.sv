@@ -326,7 +326,6 @@ module tb_dp;
     for (int a = 0; a < NUM_AXES; a++) begin
       if (a != keep_axis) begin
         for (int k = 0; k < NUM_LEGS; k++) switch_bus.ontime[a][k] = sid_period_t'($urandom);
-        switch_bus.ontime_valid[a] = 1'($urandom);
       end
     end
   endtask
@@ -563,7 +562,6 @@ module tb_dp;
     cfg_bus.prm_shadow = shadow_set;
     scramble_ontime(job.axis);
     for (int k = 0; k < NUM_LEGS; k++) switch_bus.ontime[job.axis][k] = sid_period_t'(job.ontime[k]);
-    switch_bus.ontime_valid[job.axis] = 1'b1;
 
     done_at = 0;
     vref_at = 0;
@@ -986,7 +984,6 @@ module tb_dp;
     foreach (coef_switch_age[a]) coef_switch_age[a] = 0;
     coef_active = '0;
     pm_bus.isolate_dp = 1'b1;
-    switch_bus.ontime_valid = '0;
     switch_bus.valid = '0;
     switch_bus.hyst_active = '0;
     foreach (switch_bus.state[a]) switch_bus.state[a] = '0;

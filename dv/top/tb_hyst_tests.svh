@@ -744,16 +744,19 @@ task automatic test_pi_to_hyst();
   load = -1;
   begin
     longint start;
+    logic [15:0] transfers;
     start = cycle;
+    transfers = u_dut.cfg.pwm_status[0][4][15:0];
     while (rise < 0 && cycle - start < 20000) begin
       @(negedge clk);
-      if (u_dut.events.load_point[0] === 1'b1) load = cycle;
+      if (u_dut.cfg.pwm_status[0][4][15:0] !== transfers) load = cycle;
+      transfers = u_dut.cfg.pwm_status[0][4][15:0];
       if (u_dut.sw.hyst_active[0] === 1'b1) rise = cycle;
     end
   end
   check(rise >= 0, "the modulator never took the hysteresis states");
   check(rise >= 0 && load >= rise - 1 && load <= rise, $sformatf(
-        "hysteresis taken in cycle %0d, last load point %0d", rise, load));
+        "hysteresis taken in cycle %0d, last transfer %0d", rise, load));
   wait_cycles(20000);
   hyst_measure(40000, setups[0], hs, "after PI to hysteresis");
   check(u_driver.violations(0) == 0, "gate driver violations");

@@ -28,16 +28,19 @@ task automatic test_plan_deadbeat_to_hyst();
   load = -1;
   begin
     longint start;
+    logic [15:0] transfers;
     start = cycle;
+    transfers = u_dut.cfg.pwm_status[0][4][15:0];
     while (rise < 0 && cycle - start < 20000) begin
       @(negedge clk);
-      if (u_dut.events.load_point[0] === 1'b1) load = cycle;
+      if (u_dut.cfg.pwm_status[0][4][15:0] !== transfers) load = cycle;
+      transfers = u_dut.cfg.pwm_status[0][4][15:0];
       if (u_dut.sw.hyst_active[0] === 1'b1) rise = cycle;
     end
   end
   check(rise >= 0, "the modulator never took the hysteresis states");
   check(rise >= 0 && load >= rise - 1 && load <= rise, $sformatf(
-        "hysteresis taken in cycle %0d, last load point %0d", rise, load));
+        "hysteresis taken in cycle %0d, last transfer %0d", rise, load));
   wait_commit_bus(0);
   hyst_check_law_in_use(0, 1'b1, "after deadbeat to hysteresis");
   wait_cycles(20000);
@@ -182,22 +185,30 @@ task automatic test_plan_divider_running();
   check(data == 0, $sformatf("latched trip causes %05h after the divider changes", data));
 endtask
 
-// sampling and loading at the period vertex: load points every carrier period, each
-// sample event EVENT_DELAY after the load point at its vertex, and a step that settles
+// sampling and loading at the period vertex: compares transferred at the period vertex of
+// every carrier period, each sample event EVENT_DELAY after the load point at its vertex, and
+// a step that settles
 longint plan_load_last;
 longint plan_load_gap_worst;
 longint plan_event_offsets[$];
 int plan_load_count;
+int plan_load_off_vertex;
 bit plan_vertex_on = 1'b0;
 longint plan_load_previous;
+logic [15:0] plan_transfers_q;
 
 always @(negedge clk) begin
-  if (plan_vertex_on && u_dut.gate.running[0] === 1'b1) begin
-    if (u_dut.events.load_point[0] === 1'b1) begin
+  logic [31:0] carrier;
+  carrier = u_dut.cfg.pwm_status[0][0];
+  if (plan_vertex_on && carrier[17] === 1'b1) begin
+    if (u_dut.cfg.pwm_status[0][4][15:0] !== plan_transfers_q) begin
       if (plan_load_previous >= 0) begin
         longint gap;
         gap = cycle - plan_load_previous;
         if (gap > plan_load_gap_worst) plan_load_gap_worst = gap;
+      end
+      if (carrier[16] !== 1'b0 || carrier[15:0] !== u_dut.cfg.pwm_status[0][1][15:0]) begin
+        plan_load_off_vertex++;
       end
       plan_load_previous = cycle;
       plan_load_count++;
@@ -206,6 +217,7 @@ always @(negedge clk) begin
       plan_event_offsets.push_back(cycle - plan_load_previous);
     end
   end
+  plan_transfers_q = u_dut.cfg.pwm_status[0][4][15:0];
 end
 
 task automatic test_plan_load_period();
@@ -224,6 +236,7 @@ task automatic test_plan_load_period();
   plan_load_previous = -1;
   plan_load_gap_worst = 0;
   plan_load_count = 0;
+  plan_load_off_vertex = 0;
   plan_event_offsets.delete();
   plan_vertex_on = 1'b1;
   set_reference(0, 0.0, 0.2);
@@ -231,17 +244,20 @@ task automatic test_plan_load_period();
   plan_vertex_on = 1'b0;
   check_current(0, 0.0, 0.2, 0.0125, "period vertex sampling and loading");
 
-  // the load point of every period and the sample event of the same vertex
+  // the transfer of every period and the sample event of the same vertex
   wrong_offsets = 0;
   foreach (plan_event_offsets[i]) begin
     if (plan_event_offsets[i] != longint'(setups[0].event_delay)) wrong_offsets++;
   end
-  note($sformatf("%0d load points, largest gap %0d cycles; %0d sample events, %0d off the vertex",
-                 plan_load_count, plan_load_gap_worst, plan_event_offsets.size(), wrong_offsets));
-  check(plan_load_count >= 40, $sformatf("only %0d load points while 40 jobs ran",
-                                         plan_load_count));
+  note($sformatf(
+       "%0d transfers, %0d off the period vertex, largest gap %0d cycles; %0d sample events, %0d off the vertex",
+       plan_load_count, plan_load_off_vertex, plan_load_gap_worst, plan_event_offsets.size(),
+       wrong_offsets));
+  check(plan_load_count >= 40, $sformatf("only %0d transfers while 40 jobs ran", plan_load_count));
+  check(plan_load_off_vertex == 0, $sformatf("%0d transfers away from the period vertex",
+                                             plan_load_off_vertex));
   check(plan_load_gap_worst == longint'(2 * period), $sformatf(
-        "load points up to %0d cycles apart, carrier period %0d", plan_load_gap_worst, 2 * period));
+        "transfers up to %0d cycles apart, carrier period %0d", plan_load_gap_worst, 2 * period));
   check(plan_event_offsets.size() >= 40 && wrong_offsets == 0, $sformatf(
         "%0d of %0d sample events not EVENT_DELAY after the load point", wrong_offsets,
         plan_event_offsets.size()));

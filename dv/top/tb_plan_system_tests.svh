@@ -469,7 +469,8 @@ task automatic test_sys_reset_first_access();
   set_reference(0, 0.0, 0.1);
   set_reference(1, 0.0, 0.1);
   wait_cycles(3000);
-  check(u_dut.gate.running[1:0] === 2'b11, "stimulus: gates not running earlier the core reset");
+  check(u_dut.cfg.pwm_status[0][0][17] === 1'b1 && u_dut.cfg.pwm_status[1][0][17] === 1'b1,
+        "stimulus: gates not running before the core reset");
 
   // core reset: the reset cause is latched in the first cycle, and the read's setup cycle
   sys_core_reset_pulse(8);
@@ -497,7 +498,8 @@ task automatic test_sys_reset_first_access();
   wait_running(0, 40000);
   wait_running(1, 40000);
   wait_cycles(2000);
-  check(u_dut.gate.running[1:0] === 2'b11, "stimulus: gates not running earlier the host reset");
+  check(u_dut.cfg.pwm_status[0][0][17] === 1'b1 && u_dut.cfg.pwm_status[1][0][17] === 1'b1,
+        "stimulus: gates not running before the host reset");
   @(posedge clk);
   presetn <= 1'b0;
   fork

@@ -2,11 +2,10 @@ interface sid_gate_if;
   import sid_pkg::*;
 
   logic [GATES_PER_AXIS-1:0] request[NUM_AXES];
-  logic [NUM_AXES-1:0] running;
   logic [DEAD_W-1:0] dead_high[NUM_AXES][NUM_LEGS];
   logic [DEAD_W-1:0] dead_low[NUM_AXES][NUM_LEGS];
 
-  modport pwm(output request, running, dead_high, dead_low);
-  modport prot(input request, running, dead_high, dead_low);
+  modport pwm(output request, dead_high, dead_low);
+  modport prot(input request, dead_high, dead_low);
 
 endinterface

@@ -4,11 +4,10 @@ interface sid_switch_if;
   logic [NUM_AXES-1:0] valid;
   logic [NUM_LEGS-1:0] state[NUM_AXES];
   logic [NUM_AXES-1:0] hyst_active;
-  logic [NUM_AXES-1:0] ontime_valid;
   sid_period_t ontime[NUM_AXES][NUM_LEGS];
 
   modport hyst(output valid, state, input hyst_active);
-  modport pwm(input valid, state, output hyst_active, ontime_valid, ontime);
-  modport dp(input ontime_valid, ontime);
+  modport pwm(input valid, state, output hyst_active, ontime);
+  modport dp(input ontime);
 
 endinterface

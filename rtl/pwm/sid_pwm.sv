@@ -254,7 +254,6 @@ module sid_pwm
   logic [$clog2(SLOTS)-1:0] free_index;
   sid_time_t deadline_q;
   sid_time_t deadline_d;
-  logic load_point_q;
   logic [15:0] dropped_q;
 
   always_comb begin
@@ -427,12 +426,10 @@ module sid_pwm
       sample_event_q <= 1'b0;
       job_event_q <= 1'b0;
       deadline_q <= '0;
-      load_point_q <= 1'b0;
     end else begin
       sample_event_q <= fire && events_on;
       job_event_q <= (mode.async_enable ? (timer_wrap && !cfg.restart) : fire) && events_on;
       deadline_q <= deadline_d;
-      load_point_q <= (mode.load_mode == LOAD_IMMEDIATE) ? transfer : load_vertex;
     end
   end
 
@@ -492,7 +489,6 @@ module sid_pwm
   logic hyst_active;
   sid_period_t compare_in_use[NUM_LEGS];
   sid_period_t ontime[NUM_LEGS];
-  logic ontime_valid;
 
   sid_pwm_out u_out (
       .clk_i(clk_axis_i),
@@ -520,8 +516,7 @@ module sid_pwm
       .started_o(started),
       .hyst_o(hyst_active),
       .compare_o(compare_in_use),
-      .ontime_o(ontime),
-      .ontime_valid_o(ontime_valid)
+      .ontime_o(ontime)
   );
 
   logic [GATES_PER_AXIS-1:0] gate_request;
@@ -549,11 +544,9 @@ module sid_pwm
   assign events.sample_event[AXIS] = sample_event_q;
   assign events.job_event[AXIS] = job_event_q;
   assign events.deadline[AXIS] = deadline_q;
-  assign events.load_point[AXIS] = load_point_q;
   assign events.compares_ready[AXIS] = compares_ready;
 
   assign gate.request[AXIS] = gate_request;
-  assign gate.running[AXIS] = running_q;
 
   // the guard of the gate stage waits as long as the phase does, and uses the programmed
   // dead times while the phase requests nothing
@@ -563,7 +556,6 @@ module sid_pwm
   end
 
   assign sw.hyst_active[AXIS] = hyst_active;
-  assign sw.ontime_valid[AXIS] = ontime_valid;
   for (genvar k = 0; k < NUM_LEGS; k++) begin : g_ontime
     assign sw.ontime[AXIS][k] = ontime[k];
   end

@@ -26,8 +26,7 @@ module sid_pwm_out
     output logic [NUM_LEGS-1:0] started_o,
     output logic hyst_o,
     output sid_period_t compare_o[NUM_LEGS],
-    output sid_period_t ontime_o[NUM_LEGS],
-    output logic ontime_valid_o
+    output sid_period_t ontime_o[NUM_LEGS]
 );
 
   localparam logic [DEAD_W-1:0] DEAD_MAX = '1;
@@ -88,7 +87,6 @@ module sid_pwm_out
   logic [GATES_PER_AXIS-1:0] request_q;
   sid_period_t ontime_count_q[NUM_LEGS];
   sid_period_t ontime_q[NUM_LEGS];
-  logic ontime_valid_q;
 
   for (genvar k = 0; k < NUM_LEGS; k++) begin : g_phase
     logic on_use;
@@ -266,14 +264,6 @@ module sid_pwm_out
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      ontime_valid_q <= 1'b0;
-    end else begin
-      ontime_valid_q <= sample_event_i;
-    end
-  end
-
   assign dead_high_loaded_o = target_dead_high_q;
   assign dead_low_loaded_o = target_dead_low_q;
   assign min_pulse_loaded_o = target_min_pulse_q;
@@ -284,6 +274,5 @@ module sid_pwm_out
   assign hyst_o = hyst_q;
   assign compare_o = use_q;
   assign ontime_o = ontime_q;
-  assign ontime_valid_o = ontime_valid_q;
 
 endmodule

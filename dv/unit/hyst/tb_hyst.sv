@@ -117,7 +117,6 @@ module tb_hyst;
       events.deadline[n] = '0;
     end
     events.job_event = '0;
-    events.load_point = '0;
     events.compares_ready = '0;
     trip.tripped = '0;
     trip.released = '0;

@@ -148,9 +148,7 @@ module tb_pwm;
   bit e_sample[NUM_AXES];
   bit e_job[NUM_AXES];
   int e_deadline[NUM_AXES];
-  bit e_load[NUM_AXES];
   bit e_ready[NUM_AXES];
-  bit e_ontime_valid[NUM_AXES];
 
   function automatic int clamp_period(input int value);
     return (value < 16) ? 16 : value;
@@ -286,9 +284,7 @@ module tb_pwm;
     e_sample[n] = 0;
     e_job[n] = 0;
     e_deadline[n] = 0;
-    e_load[n] = 0;
     e_ready[n] = 0;
-    e_ontime_valid[n] = 0;
   endtask
 
   task automatic model_step(input int n);
@@ -539,7 +535,6 @@ module tb_pwm;
         end
       end
       m_request[n] = request_next;
-      e_ontime_valid[n] = sample_now;
       m_leave[n] = transfer && m_hyst[n] && !m_shadow_hyst[n];
       if (transfer) begin
         m_hyst[n]   = m_shadow_hyst[n];
@@ -592,7 +587,6 @@ module tb_pwm;
     end else begin
       e_deadline[n] = (to_zero < to_top) ? to_zero : to_top;
     end
-    e_load[n] = (mode.load_mode == LOAD_IMMEDIATE) ? transfer : load_vertex;
   endtask
 
   always @(posedge clk) begin
@@ -623,7 +617,9 @@ module tb_pwm;
         want_request = m_running[n] ? m_request[n] : '0;
         checks++;
         if (gate.request[n] !== want_request) mismatch(n, "request", gate.request[n], want_request);
-        if (gate.running[n] !== m_running[n]) mismatch(n, "running", gate.running[n], m_running[n]);
+        if (cfg.pwm_status[n][0][17] !== m_running[n]) begin
+          mismatch(n, "running", cfg.pwm_status[n][0][17], m_running[n]);
+        end
         // the gate stage's guard gets each started phase's dead times, CFG_PWM_DEAD otherwise
         for (int k = 0; k < 3; k++) begin
           int want_high;
@@ -647,9 +643,6 @@ module tb_pwm;
         if (e_job[n] && events.deadline[n] !== sid_time_t'(e_deadline[n])) begin
           mismatch(n, "deadline", events.deadline[n], e_deadline[n]);
         end
-        if (events.load_point[n] !== e_load[n]) begin
-          mismatch(n, "load_point", events.load_point[n], e_load[n]);
-        end
         if (events.compares_ready[n] !== e_ready[n]) begin
           mismatch(n, "compares_ready", events.compares_ready[n], e_ready[n]);
         end
@@ -665,10 +658,8 @@ module tb_pwm;
         if (cfg.pwm_status[n][4][31:16] !== m_lock_losses[n][15:0]) begin
           mismatch(n, "lock loss count", cfg.pwm_status[n][4][31:16], m_lock_losses[n][15:0]);
         end
-        if (pm.en_axis[n] && sw.ontime_valid[n] !== e_ontime_valid[n]) begin
-          mismatch(n, "ontime_valid", sw.ontime_valid[n], e_ontime_valid[n]);
-        end
-        if (pm.en_axis[n] && e_ontime_valid[n]) begin
+        // the on-time words change only in the cycle after a sample event
+        if (pm.en_axis[n]) begin
           for (int k = 0; k < 3; k++) begin
             if (sw.ontime[n][k] !== m_ontime[n][k][15:0]) begin
               mismatch(n, $sformatf("ontime[%0d]", k), sw.ontime[n][k], m_ontime[n][k]);
@@ -694,6 +685,7 @@ module tb_pwm;
   longint off_since[NUM_AXES][6];
   longint running_cycles;
   longint loads;
+  bit [15:0] last_transfers[NUM_AXES];
   longint pulse_quiet_until;
   int pulse_checks;
   int high_edges[NUM_AXES][3];
@@ -704,6 +696,7 @@ module tb_pwm;
     if (!rst_n) begin
       for (int n = 0; n < NUM_AXES; n++) begin
         last_request[n] = '0;
+        last_transfers[n] = '0;
         for (int g = 0; g < 6; g++) begin
           last_edge[n][g] = -1;
           off_since[n][g] = cycle;
@@ -713,6 +706,8 @@ module tb_pwm;
       for (int n = 0; n < NUM_AXES; n++) begin
         int min_pulse;
         int dead[2];
+        bit running;
+        running = cfg.pwm_status[n][0][17];
         min_pulse = pulse_floor[n];
         dead[0]   = gap_floor_high[n];
         dead[1]   = gap_floor_low[n];
@@ -730,7 +725,7 @@ module tb_pwm;
           if (!now && last_request[n][g]) off_since[n][g] = cycle;
           if (now != last_request[n][g]) begin
             // a pulse that ends while the axis runs must be as wide as the minimum
-            if (pulse_check && cycle > pulse_quiet_until && !now && gate.running[n] &&
+            if (pulse_check && cycle > pulse_quiet_until && !now && running &&
                 last_edge[n][g] >= 0) begin
               pulse_checks++;
               if (cycle - last_edge[n][g] < min_pulse + 8) near_min_pulses++;
@@ -741,11 +736,12 @@ module tb_pwm;
             end
             last_edge[n][g] = now ? cycle : -1;
           end
-          if (!gate.running[n]) last_edge[n][g] = -1;
+          if (!running) last_edge[n][g] = -1;
         end
         last_request[n] = gate.request[n];
-        if (gate.running[n]) running_cycles++;
-        if (events.load_point[n] && gate.running[n]) loads++;
+        if (running) running_cycles++;
+        if (running && cfg.pwm_status[n][4][15:0] != last_transfers[n]) loads++;
+        last_transfers[n] = cfg.pwm_status[n][4][15:0];
       end
     end
   end

@@ -128,9 +128,6 @@ Features not built yet:
   (`doc/design_review.rst`, L1 to L6) and built, but it still overshot (0.2805 on the way to a 0.25
   reference) and cut one pulse to 76 cycles against a MIN_PULSE of 90 in its unit test, so it is not
   in this release.
-- The load points, the modulator's running flag and the on-time valid strobe stay on their interfaces
-  with lint waivers, although no unit reads them: testbench monitors and the datapath's testbench
-  still use them. The live angle is removed.
 
 Tests that fail (they run in every `make test` and are listed in `dv/known_failures.txt`):
 
