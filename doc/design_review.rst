@@ -228,8 +228,13 @@ row whose test has not landed, or whose fix is not built, says so. Tests are nam
      - A held voltage fixed in the stationary frame misses the dq voltage of the prediction by about
        2 w Ts U, 3.8% of a 0.5 step at 1 kHz electrical.
      - medium
-     - Not built, as L1.
-     - none
+     - The hysteresis-reference program forms the hold voltage in the rotor frame from the job's own
+       currents, the steady voltage R i - w Lq iq, R iq + w Ld id + w psi, and turns it by the output
+       pair like a PI or deadbeat voltage. The same voltage is written to U. The measured voltage is no
+       longer held, because during a step it is the step's voltage.
+     - ``dp_hyst_ref`` (v_alpha and v_beta against the model over 10,000 jobs, 30% of them at speeds
+       up to 1.2 per unit, worst 0.75 LSB; U through the deadbeat and PI jobs that read it next),
+       ``top_hyst_to_deadbeat`` (fails on the sample filter, see the README)
 
    * - L6
      - The bumpless claim holds only for matching sample and load modes, and a late hysteresis
@@ -237,6 +242,15 @@ row whose test has not landed, or whose fix is not built, says so. Tests are nam
      - low
      - Not built, as L1.
      - none
+
+   * - L10
+     - The hold voltage is not limited, so in field weakening at a low DC link the first deadbeat job
+       predicts with 0.61 per unit where the compares give at most 0.4.
+     - low
+     - The hold is normalized, limited by the set's circle and turned as a PI voltage, U is the
+       limited hold, and the limit flag is set when k < 1.
+     - ``dp_hyst_ref`` (1,021 of the 10,000 jobs with the hold on the circle, and a directed hold on
+       the circle followed by a deadbeat job that predicts with the limited U)
 
    * - D1
      - Deadbeat voltages lost their 2 LSB accuracy, by up to 3.1 LSB, when a cross-coupling voltage

@@ -1957,7 +1957,7 @@ The datapath latches every job field in the issue cycle. Counting the issue cycl
    * - ``job.busy`` high
      - cycles 1 to 92
      - cycles 1 to 112
-     - cycles 1 to 56
+     - cycles 1 to 91
      - cycles 1 to 16
    * - first read of the parameter set
      - cycle 2
@@ -1967,12 +1967,12 @@ The datapath latches every job field in the issue cycle. Counting the issue cycl
    * - ``vref.valid[axis]`` (not when ``job.hold`` is set)
      - cycle 84
      - cycle 102
-     - cycle 26
+     - cycle 90
      - \-
    * - ``job.done``, ``rec.valid`` and STATUS update
      - cycle 92
      - cycle 112
-     - cycle 56
+     - cycle 91
      - cycle 16 (no record, no STATUS update)
 
 ``done`` pulses in the last cycle in which ``busy`` is high, so the next job can issue in the cycle
@@ -1997,9 +1997,11 @@ per unit. ``job.restart``, ``job.init`` and ``job.hold`` of a control job act on
   every law a hold job leaves U unchanged and gives no ``vref.valid``, while its record and STATUS
   update are made.
 
-A law change therefore needs no work in the datapath beyond the flags. The deadbeat and
-hysteresis-reference programs write U like the PI program, so a change to PI (with ``init``) starts
-from the voltage applied under the previous law, and a change to deadbeat predicts with it.
+A law change therefore needs no work in the datapath beyond the flags. The PI and deadbeat programs
+write the limited voltage to U, and the hysteresis-reference program writes its hold voltage (see
+Hysteresis reference), which the modulator applies in the changeover to a compare law. A change to PI
+(with ``init``) therefore starts from the voltage that is applied when its first output loads, and a
+change to deadbeat predicts with it.
 
 Number formats and parameters
 -----------------------------
@@ -2273,8 +2275,9 @@ and R, Ld, Lq, psi, Ts and W from the active set, it computes:
 6. Last voltage: U_d = v'_d, U_q = v'_q, except in a hold job, which leaves U unchanged.
 
 U is the limited voltage, so the prediction of the next job uses the voltage that is really applied
-when the circle limits. A model follows the steps in double precision with the parameter words' exact
-values. The program evaluates the same law in an equal form that uses the derived coefficients of the
+when the circle limits. After a hysteresis-reference job, U is its hold voltage. Inside the circle,
+step 3 then gives i_d1 = i_d and i_q1 = i_q for the currents of that job. A model follows the steps in
+double precision with the parameter words' exact values. The program evaluates the same law in an equal form that uses the derived coefficients of the
 job's bank: the gains Ld / Ts and Lq / Ts multiply only id_ref - i_d and iq_ref - i_q, formed at 32 bits,
 and each gain is applied as the rounded word plus its remainder (words 2 to 5), so the prediction's
 rounding is not amplified by the gains. The cross-coupling is computed exactly. The program forms
@@ -2305,11 +2308,12 @@ the circle scales the difference by k and a restart clears it.
 Hysteresis reference
 --------------------
 
-Under the hysteresis laws the current loop is closed by the hysteresis path of the axis, and the
-datapath supplies its references and keeps the state that a change to another law starts from. With
-the job's inputs as in the PI law, the on-time counts t_k = ``sw.ontime[axis][k]`` of phases k = 0 to 2
-taken in the issue cycle, K_h from ``PRM_HYST_SCALE`` and 1/N from word 13 of the job's bank, the
-program computes:
+Under the hysteresis laws the current loop is closed by the hysteresis path of the axis. The datapath
+supplies its references, reports the voltage measured over the last sample interval, and keeps the
+hold voltage that a change to PI or deadbeat starts from. With the job's inputs as in the PI law, the
+on-time counts t_k = ``sw.ontime[axis][k]`` of phases k = 0 to 2 taken in the issue cycle, K_h from
+``PRM_HYST_SCALE``, 1/N from word 13 of the job's bank, and R, Ld, Lq, psi and W from the active set,
+the program computes:
 
 1. Channels, DC-link guard, Clarke and Park: PI steps 1 to 4, giving V, i_d and i_q.
 2. References in alpha and beta with the ``PAIR_OUT`` pair: r_alpha = id_ref cos_o - iq_ref sin_o,
@@ -2317,17 +2321,51 @@ program computes:
 3. Comparator counts: i_alpha_ref = floor(K_h r_alpha + 1/2) and i_beta_ref = floor(K_h r_beta + 1/2),
    saturated to the signed 18-bit range [-131072, 131071].
 4. Duties of the last sample interval: d_k = t_k / N.
-5. Applied voltage as a fraction of V, by the Clarke constants of PI step 3: m_alpha = c1 d_0 - c2 (d_1
-   + d_2), m_beta = c3 (d_1 - d_2). The common part of the three duties drops out, as it does at the
-   motor.
+5. Measured voltage as a fraction of V, by the Clarke constants of PI step 3: m_alpha = c1 d_0 - c2
+   (d_1 + d_2), m_beta = c3 (d_1 - d_2). The common part of the three duties drops out, as it does at
+   the motor.
 6. Park with the ``PAIR_PARK`` pair: m_d = m_alpha cos_p + m_beta sin_p, m_q = m_beta cos_p - m_alpha
    sin_p.
-7. Last voltage: U_d = V m_d, U_q = V m_q, except in a hold job, which leaves U unchanged.
+7. Speed: w = W x omega. ``ff_enable`` is ignored.
+8. Hold voltage, the steady voltage of the machine at the present currents:
+
+   u_d = R i_d - w Lq i_q
+
+   u_q = R i_q + w Ld i_d + w psi
+
+9. Normalization, circular limit and inverse Park: PI steps 10 to 12 applied to v_d = u_d and
+   v_q = u_q, giving k, the limited hold voltage u'_d = k u_d, u'_q = k u_q, and h_alpha and h_beta,
+   its inverse Park with the ``PAIR_OUT`` pair as a fraction of V.
+10. Last voltage: U_d = u'_d, U_q = u'_q, except in a hold job, which leaves U unchanged.
 
 ``vref.valid[n]`` carries i_alpha_ref and i_beta_ref with ``vref.law[n]`` = ``job.law``, and
-``vref.v_alpha[n]`` and ``vref.v_beta[n]`` carry m_alpha and m_beta. The reported voltages vd and vq are
-m_d and m_q, and the limit flag is zero. i_alpha_ref and i_beta_ref are within 1 count of the model
-while K_h r_alpha and K_h r_beta stay inside the 18-bit range, and the Q1.15 outputs within 2 LSB, for 64 <= P and t_k <= N.
+``vref.v_alpha[n]`` and ``vref.v_beta[n]`` carry h_alpha and h_beta. The modulator turns them into
+compares like any voltage reference but does not apply them while the hysteresis path drives the
+switching states. It applies them in the changeover to a compare law (see Changeover from hysteresis
+in the Modulator section), so the first job of the new law starts from the voltage that is applied.
+The reported voltages vd and vq are m_d and m_q, the voltage measured under hysteresis. The limit flag
+is set when k < 1.
+
+Inside the circle, the hold voltage is the one under which the deadbeat prediction (Deadbeat law,
+step 3) keeps the currents at the i_d and i_q of the job. Over the changeover the currents move only
+as far as their change since the job alters the steady voltage, for example by (Ts / Ld) w Lq di_q in
+d at speed, di_q being the change of i_q since the job. The first deadbeat job predicts that movement
+with the same U. The measured voltage is not used for U, because during a current step it is
+the step's voltage, which would move the currents on over the changeover interval. A bumpless change
+therefore needs R, Ld, Lq, psi and W of the machine in the set that is active under hysteresis, as the
+deadbeat law does. The hold is limited like a PI or deadbeat voltage, so U, the compares and the first
+output of a PI init job agree on the circle too. With a circle radius L above 1/sqrt(3) the circle
+leaves the hexagon, and a hold outside the hexagon is saturated by the modulator, as any other voltage
+there.
+
+A model follows the steps in double precision with the parameter words' exact values. The program
+forms w Ld and w Lq at 32 bits and applies them to i_d and i_q in upper and lower parts, as it does a
+sine, so no cross-coupling term is rounded to a mantissa. It normalizes, limits and turns the hold
+voltage as the PI program does its voltage (PI law, the paragraph after step 14). i_alpha_ref and
+i_beta_ref are within 1 count of the model while K_h r_alpha and K_h r_beta stay inside the 18-bit
+range. i_d, i_q, vd, vq, v_alpha and v_beta are within 2 LSB of Q1.15 of the model for
+64 <= P and t_k <= N and L V >= 1/8, while w, w Ld, w Lq, w psi, each product of step 8 and the partial
+sums of u_d and u_q stay inside (-32, 32) per unit, and u_d^2 + u_q^2 below 512.
 
 Outputs
 -------

@@ -8,8 +8,8 @@ module tb_dp;
   localparam int PI_VREF = 84;
   localparam int DEADBEAT_LAST = 112;
   localparam int DEADBEAT_VREF = 102;
-  localparam int HYST_LAST = 56;
-  localparam int HYST_VREF = 26;
+  localparam int HYST_LAST = 91;
+  localparam int HYST_VREF = 90;
   localparam int PREP_LAST = 16;
   localparam int PRM_FIRST_READ = 2;
 

@@ -39,7 +39,7 @@
     direction = uniform(0.0, TWO_PI);
     operating_point(job, s, magnitude * $cos(direction), magnitude * $sin(direction),
                     uniform(0.0, 1.0), chance(0.05) ? uniform(-0.2, vdc_min) : uniform(0.5, 1.2),
-                    uniform(-1.2, 1.2));
+                    chance(0.7) ? uniform(-0.3, 0.3) : uniform(-1.2, 1.2));
     job.id_ref = q15_encode(uniform(-1.0, 0.9999));
     job.iq_ref = q15_encode(uniform(-1.0, 0.9999));
     draw_ontimes(job, s.prm, uniform(0.2, 0.8), uniform(0.0, 0.5));
@@ -128,8 +128,23 @@
     report_directed("hysteresis reference: interval of every sample mode", errors_before);
   endtask
 
-  // a change to PI starts from the voltage measured under hysteresis, a change to deadbeat
-  // predicts with it
+  // the hold voltage of the last hysteresis job, at the same DC link, is the first PI output
+  function automatic void expect_hold_voltage(sid_word_t status[ST_DP_WORDS],
+                                              sid_ref_result_t earlier, string what);
+    if (q15_error(earlier.scale * earlier.norm_d, status[2][15:0]) > TOLERANCE_LSB ||
+        q15_error(earlier.scale * earlier.norm_q, status[3][15:0]) > TOLERANCE_LSB)
+      fail($sformatf(
+           "%s: vd %0d vq %0d, hold voltage %.3f %.3f LSB",
+           what,
+           $signed(status[2][15:0]),
+           $signed(status[3][15:0]),
+           earlier.scale * earlier.norm_d * Q15_SCALE,
+           earlier.scale * earlier.norm_q * Q15_SCALE
+           ));
+  endfunction
+
+  // a change to PI starts from the hold voltage, a change to deadbeat predicts with it and
+  // so predicts no change of the currents
   task automatic test_hyst_law_change();
     sid_ref_result_t result;
     sid_ref_result_t earlier;
@@ -148,18 +163,34 @@
     job = plain_job(3, pi_set, 0.1, 0.33, 0.1, 0.35, 1.0);
     job.init = 1'b1;
     run_job(job, pi_set.prm, 0, result);
-    expect_same_voltage(status_seen[3], earlier, "first PI job after hysteresis");
-    report_directed("hysteresis to PI: first output equals the measured voltage", errors_before);
+    expect_hold_voltage(status_seen[3], earlier, "first PI job after hysteresis");
+    report_directed("hysteresis to PI: first output equals the hold voltage", errors_before);
 
     errors_before = errors;
-    run_job(hyst_job(3, s, 0.1, 0.3, 0.1, 0.35, 1.0, 1200, 700, 1000), s.prm, 0, earlier);
-    job = deadbeat_job(3, s, 0.1, 0.33, 0.1, 0.35, 1.0);
+    job = hyst_job(3, s, 0.25, -0.4, 0.1, 0.35, 0.9, 1200, 700, 1000);
+    job.omega = omega_encode(0.2 / coef_value(s.prm[PRM_WSCALE]));
+    run_job(job, s.prm, 0, earlier);
+    job.law = LAW_DEADBEAT;
     run_job(job, s.prm, 0, result);
-    if (result.applied_in_d != earlier.next.applied_d)
-      fail("model: deadbeat after hysteresis does not predict with the measured voltage");
+    if (result.applied_in_d != earlier.next.applied_d || result.applied_in_q != earlier.next.applied_q)
+      fail("model: deadbeat after hysteresis does not predict with the hold voltage");
+    if (abs_real(result.next_id - result.id) > 1.0e-9 || abs_real(result.next_iq - result.iq) > 1.0e-9)
+      fail("model: the hold voltage moves the predicted currents");
     run_job(hyst_job(3, s, 0.1, 0.34, 0.1, 0.35, 1.0, 1000, 1000, 1000), s.prm, 0, result);
     run_job(deadbeat_job(3, s, 0.1, 0.34, 0.1, 0.35, 1.0), s.prm, 0, result);
     report_directed("hysteresis to deadbeat and back", errors_before);
+
+    // at speed on a low DC link the hold lies outside the circle and is limited like a PI or
+    // deadbeat voltage, and the next prediction uses the limited value
+    errors_before = errors;
+    job = hyst_job(3, s, 0.1, 0.3, 0.1, 0.35, 0.5, 1000, 1000, 1000);
+    job.omega = omega_encode(1.2 / coef_value(s.prm[PRM_WSCALE]));
+    run_job(job, s.prm, 0, earlier);
+    if (!earlier.limited) fail("stimulus: the hold voltage lies inside the circle");
+    run_job(deadbeat_job(3, s, 0.1, 0.3, 0.1, 0.35, 0.5), s.prm, 0, result);
+    if (result.applied_in_d != earlier.volt_d_limited || result.applied_in_q != earlier.volt_q_limited)
+      fail("model: deadbeat after hysteresis does not predict with the limited hold voltage");
+    report_directed("hysteresis hold voltage on the circle", errors_before);
   endtask
 
   // random hysteresis-reference jobs mixed with deadbeat jobs

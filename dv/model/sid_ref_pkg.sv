@@ -617,11 +617,12 @@ package sid_ref_pkg;
       return result;
     endfunction
 
-    // references of the hysteresis path and the voltage applied over the last interval
+    // references of the hysteresis path, measured voltage and hold voltage
     static function sid_ref_result_t hyst_reference(sid_ref_job_t job, sid_prm_words_t prm,
                                                     sid_ref_state_t previous);
       sid_ref_result_t result;
       sid_ref_state_t current;
+      sid_ref_machine_t m;
       real ref_alpha;
       real ref_beta;
       real scale;
@@ -630,12 +631,18 @@ package sid_ref_pkg;
       real sin_p;
       real cos_p;
       real cycles;
+      real measured_alpha;
+      real measured_beta;
+      real measured_d;
+      real measured_q;
+      real w;
       result = '{default: 0};
       result.modelled = 1'b1;
       result.record_valid = 1'b1;
       result.vref_valid = !job.hold;
       result.restarted = job.restart;
       current = restarted(job, previous);
+      m = machine_of(prm);
 
       channels(job, prm, result);
       currents(job, result);
@@ -651,28 +658,31 @@ package sid_ref_pkg;
       result.iref_alpha = hyst_count(result.iref_alpha_exact);
       result.iref_beta = hyst_count(result.iref_beta_exact);
 
-      // duties, clarke and park of the applied voltage
+      // duties, clarke and park of the measured voltage
       cycles = interval_cycles(prm);
       for (int k = 0; k < NUM_LEGS; k++) result.duty[k] = real'(job.ontime[k]) / cycles;
-      result.v_alpha = CLARKE_TWO_THIRDS * result.duty[0] -
+      measured_alpha = CLARKE_TWO_THIRDS * result.duty[0] -
           CLARKE_ONE_THIRD * (result.duty[1] + result.duty[2]);
-      result.v_beta = CLARKE_INV_SQRT3 * (result.duty[1] - result.duty[2]);
+      measured_beta = CLARKE_INV_SQRT3 * (result.duty[1] - result.duty[2]);
       sin_p = trig_value(job.sin_park);
       cos_p = trig_value(job.cos_park);
-      result.vd = result.v_alpha * cos_p + result.v_beta * sin_p;
-      result.vq = result.v_beta * cos_p - result.v_alpha * sin_p;
-      result.norm_d = result.vd;
-      result.norm_q = result.vq;
-      result.scale = 1.0;
-      result.volt_d = result.vdc_guarded * result.vd;
-      result.volt_q = result.vdc_guarded * result.vq;
-      result.volt_d_limited = result.volt_d;
-      result.volt_q_limited = result.volt_q;
+      measured_d = measured_alpha * cos_p + measured_beta * sin_p;
+      measured_q = measured_beta * cos_p - measured_alpha * sin_p;
+
+      // hold voltage, the steady voltage at the present currents, limited like a PI voltage;
+      // the reported voltage stays the measured one
+      w = coef_value(prm[PRM_WSCALE]) * omega_value(job.omega);
+      result.speed = w;
+      result.volt_d = m.resistance * result.id - w * m.ind_q * result.iq;
+      result.volt_q = m.resistance * result.iq + w * m.ind_d * result.id + w * m.flux;
+      limit_and_rotate(job, prm, result);
+      result.vd = measured_d;
+      result.vq = measured_q;
 
       result.next = current;
       if (!job.hold) begin
-        result.next.applied_d = result.volt_d;
-        result.next.applied_q = result.volt_q;
+        result.next.applied_d = result.volt_d_limited;
+        result.next.applied_q = result.volt_q_limited;
       end
       result.next.jobs = previous.jobs + 1;
       return result;

@@ -29,19 +29,24 @@ module sid_dp_rom
   localparam sid_dp_src_t D_AD = 6'd26, D_C2L = 6'd26;
 
   // hysteresis-reference registers
-  localparam sid_dp_src_t H_DB = 6'd0, H_TB = 6'd0;
-  localparam sid_dp_src_t H_DC = 6'd1, H_TA = 6'd1;
-  localparam sid_dp_src_t H_DA = 6'd2, H_SBC = 6'd2;
-  localparam sid_dp_src_t H_TRA = 6'd5, H_IBETA = 6'd5;
-  localparam sid_dp_src_t H_TRB = 6'd6, H_IALPHA = 6'd6;
-  localparam sid_dp_src_t H_IB = 6'd7, H_HD = 6'd7;
-  localparam sid_dp_src_t H_IA = 6'd8, H_LD = 6'd8;
-  localparam sid_dp_src_t H_DBC = 6'd11, H_LQ = 6'd11;
-  localparam sid_dp_src_t H_DDF = 6'd12, H_HQ = 6'd12;
-  localparam sid_dp_src_t H_RA = 6'd13;
-  localparam sid_dp_src_t H_RB = 6'd14;
-  localparam sid_dp_src_t H_MTA = 6'd16;
-  localparam sid_dp_src_t H_IC = 6'd17;
+  localparam sid_dp_src_t H_IB = 6'd0, H_MA = 6'd0, H_SQ = 6'd0;
+  localparam sid_dp_src_t H_IA = 6'd1, H_HD = 6'd1, H_TRA = 6'd1, H_YA = 6'd1;
+  localparam sid_dp_src_t H_IC = 6'd2, H_LD = 6'd2, H_RINV = 6'd2;
+  localparam sid_dp_src_t H_DB = 6'd5, H_HQ = 6'd5, H_UD = 6'd5;
+  localparam sid_dp_src_t H_DC = 6'd6, H_LQ = 6'd6, H_YB = 6'd6;
+  localparam sid_dp_src_t H_DA = 6'd7, H_WLQ = 6'd7, H_W15 = 6'd7;
+  localparam sid_dp_src_t H_TB = 6'd8, H_W = 6'd8, H_C2 = 6'd8;
+  localparam sid_dp_src_t H_TA = 6'd11, H_WLD = 6'd11, H_C2V = 6'd11;
+  localparam sid_dp_src_t H_SBC = 6'd12, H_MB = 6'd12, H_TRB = 6'd12, H_KR = 6'd12;
+  localparam sid_dp_src_t H_DBC = 6'd13, H_RT = 6'd13, H_LV = 6'd13;
+  localparam sid_dp_src_t H_DDF = 6'd14, H_UQ = 6'd14;
+  localparam sid_dp_src_t H_IBETA = 6'd16, H_K = 6'd16;
+  localparam sid_dp_src_t H_MTA = 6'd17;
+  localparam sid_dp_src_t H_IALPHA = 6'd18;
+  localparam sid_dp_src_t H_RA = 6'd19;
+  localparam sid_dp_src_t H_RB = 6'd20;
+  localparam sid_dp_src_t H_YD = 6'd25;
+  localparam sid_dp_src_t H_YQ = 6'd26;
 
   // preparation values held in the bank between chunks, by word, and a scratch temporary
   localparam sid_dp_src_t P_YT = 6'd0, P_Y1GD = 6'd0, P_YGD = 6'd0;
@@ -376,65 +381,118 @@ module sid_dp_rom
       end
       PC_DEADBEAT + 9'd109: instr_o = control(CTL_REPORT);
 
-      // hysteresis reference: duties and references first, as the fast path waits for them
-      PC_HYST + 9'd0: instr_o = mac(H_DB, SRC_ONTIME1, B_COEF, 6'(COEF_INV_INTERVAL), SRC_ZERO, SH_SAMPLE);
-      PC_HYST + 9'd1: instr_o = mac(H_DC, SRC_ONTIME2, B_COEF, 6'(COEF_INV_INTERVAL), SRC_ZERO, SH_SAMPLE);
-      PC_HYST + 9'd2: instr_o = mac(H_DA, SRC_ONTIME0, B_COEF, 6'(COEF_INV_INTERVAL), SRC_ZERO, SH_SAMPLE);
-      PC_HYST + 9'd3: instr_o = mac(H_TRA, SRC_COS_OUT, B_NORM, SRC_ID_REF, SRC_ZERO, SH_TRIG);
-      PC_HYST + 9'd4: instr_o = mac(H_TRB, SRC_SIN_OUT, B_NORM, SRC_ID_REF, SRC_ZERO, SH_TRIG);
-      PC_HYST + 9'd5: instr_o = mac(H_IB, SRC_SAMPLE1, B_PRM, 6'(PRM_GAIN0 + 1), SRC_ZERO, SH_SAMPLE);
-      PC_HYST + 9'd6: instr_o = mac(H_IA, SRC_SAMPLE0, B_PRM, 6'(PRM_GAIN0 + 0), SRC_ZERO, SH_SAMPLE);
-      PC_HYST + 9'd7: instr_o = mac(H_DBC, H_DB, B_CONST, K_ONE, H_DC, SH_WIDE);
-      PC_HYST + 9'd8: instr_o = msub(H_DDF, H_DC, B_CONST, K_ONE, H_DB, SH_WIDE);
-      PC_HYST + 9'd9: instr_o = msub(H_RA, SRC_SIN_OUT, B_NORM, SRC_IQ_REF, H_TRA, SH_TRIG);
-      PC_HYST + 9'd10: instr_o = mac(H_RB, SRC_COS_OUT, B_NORM, SRC_IQ_REF, H_TRB, SH_TRIG);
-      PC_HYST + 9'd11: instr_o = mac(H_MTA, H_DA, B_CONST, K_TWO_THIRDS, SRC_ZERO, SH_WIDE);
-      PC_HYST + 9'd12: instr_o = mac(H_IC, SRC_SAMPLE2, B_PRM, 6'(PRM_GAIN0 + 2), SRC_ZERO, SH_SAMPLE);
-      PC_HYST + 9'd13: begin
+      // hysteresis reference: channels and measured duties, clarke
+      PC_HYST + 9'd0: instr_o = mac(H_IB, SRC_SAMPLE1, B_PRM, 6'(PRM_GAIN0 + 1), SRC_ZERO, SH_SAMPLE);
+      PC_HYST + 9'd1: instr_o = mac(H_IA, SRC_SAMPLE0, B_PRM, 6'(PRM_GAIN0 + 0), SRC_ZERO, SH_SAMPLE);
+      PC_HYST + 9'd2: instr_o = mac(H_IC, SRC_SAMPLE2, B_PRM, 6'(PRM_GAIN0 + 2), SRC_ZERO, SH_SAMPLE);
+      PC_HYST + 9'd3: instr_o = mac(H_DB, SRC_ONTIME1, B_COEF, 6'(COEF_INV_INTERVAL), SRC_ZERO, SH_SAMPLE);
+      PC_HYST + 9'd4: instr_o = mac(H_DC, SRC_ONTIME2, B_COEF, 6'(COEF_INV_INTERVAL), SRC_ZERO, SH_SAMPLE);
+      PC_HYST + 9'd5: instr_o = mac(H_DA, SRC_ONTIME0, B_COEF, 6'(COEF_INV_INTERVAL), SRC_ZERO, SH_SAMPLE);
+      PC_HYST + 9'd6: instr_o = mac(H_TB, H_IB, B_CONST, K_INV_SQRT3, SRC_ZERO, SH_WIDE);
+      PC_HYST + 9'd7: instr_o = mac(H_TA, H_IA, B_CONST, K_TWO_THIRDS, SRC_ZERO, SH_WIDE);
+      PC_HYST + 9'd8: instr_o = mac(H_SBC, H_IC, B_CONST, K_ONE, H_IB, SH_WIDE);
+      PC_HYST + 9'd10: instr_o = mac(H_DBC, H_DB, B_CONST, K_ONE, H_DC, SH_WIDE);
+      PC_HYST + 9'd11: instr_o = msub(H_DDF, H_DC, B_CONST, K_ONE, H_DB, SH_WIDE);
+      PC_HYST + 9'd12: instr_o = msub(H_IBETA, H_IC, B_CONST, K_INV_SQRT3, H_TB, SH_WIDE);
+      PC_HYST + 9'd13: instr_o = mac(H_MTA, H_DA, B_CONST, K_TWO_THIRDS, SRC_ZERO, SH_WIDE);
+      PC_HYST + 9'd14: instr_o = msub(H_IALPHA, H_SBC, B_CONST, K_ONE_THIRD, H_TA, SH_WIDE);
+
+      // dc link, speed, measured voltage in alpha and beta
+      PC_HYST + 9'd15: begin
         instr_o = mac(R_V, SRC_SAMPLE3, B_PRM, 6'(PRM_GAIN0 + 3), SRC_ZERO, SH_SAMPLE);
         instr_o.limit = LIMIT_MAX;
         instr_o.d = SRC_VDC_MIN;
         instr_o.flag = FLAG_VDC;
       end
-      PC_HYST + 9'd14: instr_o = mac(R_VB, H_DDF, B_CONST, K_INV_SQRT3, SRC_ZERO, SH_WIDE);
-      PC_HYST + 9'd15: instr_o = mac(R_KA, H_RA, B_PRM, 6'(PRM_HYST_SCALE), SRC_ZERO, SH_COUNTS);
-      PC_HYST + 9'd16: instr_o = mac(R_KB, H_RB, B_PRM, 6'(PRM_HYST_SCALE), SRC_ZERO, SH_COUNTS);
-      PC_HYST + 9'd17: instr_o = msub(R_VA, H_DBC, B_CONST, K_ONE_THIRD, H_MTA, SH_WIDE);
+      PC_HYST + 9'd16: instr_o = mac(H_W, SRC_OMEGA, B_PRM, 6'(PRM_WSCALE), SRC_ZERO, SH_OMEGA);
+      PC_HYST + 9'd17: instr_o = mac(H_MB, H_DDF, B_CONST, K_INV_SQRT3, SRC_ZERO, SH_WIDE);
+      PC_HYST + 9'd22: instr_o = msub(H_MA, H_DBC, B_CONST, K_ONE_THIRD, H_MTA, SH_WIDE);
 
-      // clarke of the currents
-      PC_HYST + 9'd18: instr_o = mac(H_TB, H_IB, B_CONST, K_INV_SQRT3, SRC_ZERO, SH_WIDE);
-      PC_HYST + 9'd19: instr_o = mac(H_TA, H_IA, B_CONST, K_TWO_THIRDS, SRC_ZERO, SH_WIDE);
-      PC_HYST + 9'd20: instr_o = mac(H_SBC, H_IC, B_CONST, K_ONE, H_IB, SH_WIDE);
-      PC_HYST + 9'd23: instr_o = control(CTL_EMIT);
-      PC_HYST + 9'd24: instr_o = msub(H_IBETA, H_IC, B_CONST, K_INV_SQRT3, H_TB, SH_WIDE);
-      PC_HYST + 9'd25: instr_o = mac(R_MLD, R_VA, B_NORM, SRC_COS_PARK, SRC_ZERO, SH_TRIG);
-      PC_HYST + 9'd26: instr_o = msub(H_IALPHA, H_SBC, B_CONST, K_ONE_THIRD, H_TA, SH_WIDE);
-      PC_HYST + 9'd27: instr_o = msub(R_MLQ, R_VA, B_NORM, SRC_SIN_PARK, SRC_ZERO, SH_TRIG);
+      // park of the currents, upper and lower sine and cosine parts
+      PC_HYST + 9'd18: instr_o = mac(H_HD, H_IBETA, B_TRIG_HI, SRC_SIN_PARK, SRC_ZERO, SH_WIDE);
+      PC_HYST + 9'd19: instr_o = mac(H_LD, H_IBETA, B_TRIG_LO, SRC_SIN_PARK, SRC_ZERO, SH_WIDE);
+      PC_HYST + 9'd20: instr_o = mac(H_LQ, H_IBETA, B_TRIG_LO, SRC_COS_PARK, SRC_ZERO, SH_WIDE);
+      PC_HYST + 9'd21: instr_o = mac(H_HQ, H_IBETA, B_TRIG_HI, SRC_COS_PARK, SRC_ZERO, SH_WIDE);
+      PC_HYST + 9'd23: instr_o = mac(H_WLQ, H_W, B_PRM, 6'(PRM_LQ), SRC_ZERO, SH_WIDE);
+      PC_HYST + 9'd24: instr_o = mac(H_HD, H_IALPHA, B_TRIG_HI, SRC_COS_PARK, H_HD, SH_WIDE);
+      PC_HYST + 9'd25: instr_o = mac(H_LD, H_IALPHA, B_TRIG_LO, SRC_COS_PARK, H_LD, SH_WIDE);
+      PC_HYST + 9'd26: instr_o = msub(H_LQ, H_IALPHA, B_TRIG_LO, SRC_SIN_PARK, H_LQ, SH_WIDE);
+      PC_HYST + 9'd27: instr_o = msub(H_HQ, H_IALPHA, B_TRIG_HI, SRC_SIN_PARK, H_HQ, SH_WIDE);
+      PC_HYST + 9'd28: instr_o = mac(H_WLD, H_W, B_PRM, 6'(PRM_LD), SRC_ZERO, SH_WIDE);
+      PC_HYST + 9'd29: instr_o = mac(H_UQ, H_W, B_PRM, 6'(PRM_PSI), SRC_ZERO, SH_WIDE);
+      PC_HYST + 9'd30: instr_o = msub(H_RT, R_V, B_RECIP, R_V, SRC_TWO, SH_WIDE);
+      PC_HYST + 9'd31: instr_o = mac(R_ID, H_LD, B_CONST, K_ONE, H_HD, SH_WIDE);
+      PC_HYST + 9'd33: instr_o = mac(R_IQ, H_LQ, B_CONST, K_ONE, H_HQ, SH_WIDE);
 
-      // park of the applied voltage and of the currents, last voltage
-      PC_HYST + 9'd30: instr_o = mac(H_HD, H_IBETA, B_TRIG_HI, SRC_SIN_PARK, SRC_ZERO, SH_WIDE);
-      PC_HYST + 9'd31: instr_o = mac(R_MLD, R_VB, B_NORM, SRC_SIN_PARK, R_MLD, SH_TRIG);
-      PC_HYST + 9'd32: instr_o = mac(H_LD, H_IBETA, B_TRIG_LO, SRC_SIN_PARK, SRC_ZERO, SH_WIDE);
-      PC_HYST + 9'd33: instr_o = mac(R_MLQ, R_VB, B_NORM, SRC_COS_PARK, R_MLQ, SH_TRIG);
-      PC_HYST + 9'd34: instr_o = mac(H_HQ, H_IBETA, B_TRIG_HI, SRC_COS_PARK, SRC_ZERO, SH_WIDE);
-      PC_HYST + 9'd35: instr_o = mac(H_LQ, H_IBETA, B_TRIG_LO, SRC_COS_PARK, SRC_ZERO, SH_WIDE);
-      PC_HYST + 9'd36: instr_o = mac(H_HD, H_IALPHA, B_TRIG_HI, SRC_COS_PARK, H_HD, SH_WIDE);
-      PC_HYST + 9'd37: begin
-        instr_o = mac(SRC_VLAST_D, R_MLD, B_NORM, R_V, SRC_ZERO, SH_WIDE);
+      // reported voltage: park of the measured voltage
+      PC_HYST + 9'd32: instr_o = mac(R_MLD, H_MB, B_NORM, SRC_SIN_PARK, SRC_ZERO, SH_TRIG);
+      PC_HYST + 9'd34: instr_o = mac(R_MLQ, H_MB, B_NORM, SRC_COS_PARK, SRC_ZERO, SH_TRIG);
+      PC_HYST + 9'd46: instr_o = mac(R_MLD, H_MA, B_NORM, SRC_COS_PARK, R_MLD, SH_TRIG);
+      PC_HYST + 9'd47: instr_o = msub(R_MLQ, H_MA, B_NORM, SRC_SIN_PARK, R_MLQ, SH_TRIG);
+
+      // references in alpha and beta, comparator counts
+      PC_HYST + 9'd35: instr_o = mac(H_TRA, SRC_COS_OUT, B_NORM, SRC_ID_REF, SRC_ZERO, SH_TRIG);
+      PC_HYST + 9'd41: instr_o = msub(H_RA, SRC_SIN_OUT, B_NORM, SRC_IQ_REF, H_TRA, SH_TRIG);
+      PC_HYST + 9'd45: instr_o = mac(H_TRB, SRC_SIN_OUT, B_NORM, SRC_ID_REF, SRC_ZERO, SH_TRIG);
+      PC_HYST + 9'd48: instr_o = mac(R_KA, H_RA, B_PRM, 6'(PRM_HYST_SCALE), SRC_ZERO, SH_COUNTS);
+      PC_HYST + 9'd51: instr_o = mac(H_RB, SRC_COS_OUT, B_NORM, SRC_IQ_REF, H_TRB, SH_TRIG);
+      PC_HYST + 9'd58: instr_o = mac(R_KB, H_RB, B_PRM, 6'(PRM_HYST_SCALE), SRC_ZERO, SH_COUNTS);
+
+      // hold voltage, cross-coupling in exact parts
+      PC_HYST + 9'd36: instr_o = mac(H_RINV, H_RT, B_RECIP, R_V, SRC_ZERO, SH_WIDE);
+      PC_HYST + 9'd37: instr_o = mac(H_UD, R_ID, B_PRM, 6'(PRM_R), SRC_ZERO, SH_WIDE);
+      PC_HYST + 9'd38: instr_o = mac(H_UQ, R_ID, B_TRIG_HI, H_WLD, H_UQ, SH_SPLIT);
+      PC_HYST + 9'd39: instr_o = msub(H_YD, R_IQ, B_TRIG_HI, H_WLQ, SRC_ZERO, SH_SPLIT);
+      PC_HYST + 9'd40: instr_o = mac(H_YQ, R_IQ, B_PRM, 6'(PRM_R), SRC_ZERO, SH_WIDE);
+      PC_HYST + 9'd42: instr_o = mac(H_LV, R_V, B_NORM, SRC_VLIMIT, SRC_ZERO, SH_WIDE);
+      PC_HYST + 9'd43: instr_o = msub(H_UD, R_IQ, B_TRIG_LO, H_WLQ, H_UD, SH_SPLIT);
+      PC_HYST + 9'd44: instr_o = mac(H_UQ, R_ID, B_TRIG_LO, H_WLD, H_UQ, SH_SPLIT);
+      PC_HYST + 9'd49: instr_o = mac(H_UD, H_YD, B_CONST, K_ONE, H_UD, SH_WIDE);
+      PC_HYST + 9'd50: instr_o = mac(H_UQ, H_YQ, B_CONST, K_ONE, H_UQ, SH_WIDE);
+
+      // magnitude and rotation of the hold voltage
+      PC_HYST + 9'd55: instr_o = mac(H_SQ, H_UD, B_NORM, H_UD, SRC_ZERO, SH_SQUARE);
+      PC_HYST + 9'd56: instr_o = mac(H_YA, H_UD, B_NORM, SRC_COS_OUT, SRC_ZERO, SH_TRIG);
+      PC_HYST + 9'd57: instr_o = mac(H_YB, H_UD, B_NORM, SRC_SIN_OUT, SRC_ZERO, SH_TRIG);
+      PC_HYST + 9'd61: begin
+        instr_o = mac(H_SQ, H_UQ, B_NORM, H_UQ, H_SQ, SH_SQUARE);
+        instr_o.limit = LIMIT_MAX;
+        instr_o.d = SRC_SQ_MIN;
+      end
+      PC_HYST + 9'd62: instr_o = msub(H_YA, H_UQ, B_NORM, SRC_SIN_OUT, H_YA, SH_TRIG);
+      PC_HYST + 9'd63: instr_o = mac(H_YB, H_UQ, B_NORM, SRC_COS_OUT, H_YB, SH_TRIG);
+
+      // circular limit, k / V and k as in the pi program
+      PC_HYST + 9'd67: instr_o = msub(H_W15, H_SQ, B_RSQRT_SQ, H_SQ, SRC_THREE_HALVES, SH_HALF);
+      PC_HYST + 9'd68: instr_o = mac(H_C2, SRC_VLIMIT, B_RSQRT, H_SQ, SRC_ZERO, SH_ROOT);
+      PC_HYST + 9'd69: instr_o = mac(H_C2V, H_LV, B_RSQRT, H_SQ, SRC_ZERO, SH_ROOT);
+      PC_HYST + 9'd74: begin
+        instr_o = mac(H_KR, H_C2, B_NORM, H_W15, SRC_ZERO, SH_WIDE);
+        instr_o.limit = LIMIT_MIN;
+        instr_o.d = H_RINV;
+      end
+      PC_HYST + 9'd75: begin
+        instr_o = mac(H_K, H_C2V, B_NORM, H_W15, SRC_ZERO, SH_WIDE);
+        instr_o.limit = LIMIT_MIN;
+        instr_o.d = SRC_ONE;
+        instr_o.flag = FLAG_LIMIT;
+      end
+
+      // limited outputs and last voltage
+      PC_HYST + 9'd80: instr_o = mac(R_VA, H_YA, B_NORM, H_KR, SRC_ZERO, SH_WIDE);
+      PC_HYST + 9'd81: instr_o = mac(R_VB, H_YB, B_NORM, H_KR, SRC_ZERO, SH_WIDE);
+      PC_HYST + 9'd82: begin
+        instr_o = mac(SRC_VLAST_D, H_UD, B_NORM, H_K, SRC_ZERO, SH_WIDE);
         instr_o.pred = PRED_HOLD_ALT;
         instr_o.alt = SRC_VLAST_D;
       end
-      PC_HYST + 9'd38: instr_o = mac(H_LD, H_IALPHA, B_TRIG_LO, SRC_COS_PARK, H_LD, SH_WIDE);
-      PC_HYST + 9'd39: begin
-        instr_o = mac(SRC_VLAST_Q, R_MLQ, B_NORM, R_V, SRC_ZERO, SH_WIDE);
+      PC_HYST + 9'd83: begin
+        instr_o = mac(SRC_VLAST_Q, H_UQ, B_NORM, H_K, SRC_ZERO, SH_WIDE);
         instr_o.pred = PRED_HOLD_ALT;
         instr_o.alt = SRC_VLAST_Q;
       end
-      PC_HYST + 9'd40: instr_o = msub(H_HQ, H_IALPHA, B_TRIG_HI, SRC_SIN_PARK, H_HQ, SH_WIDE);
-      PC_HYST + 9'd41: instr_o = msub(H_LQ, H_IALPHA, B_TRIG_LO, SRC_SIN_PARK, H_LQ, SH_WIDE);
-      PC_HYST + 9'd44: instr_o = mac(R_ID, H_LD, B_CONST, K_ONE, H_HD, SH_WIDE);
-      PC_HYST + 9'd47: instr_o = mac(R_IQ, H_LQ, B_CONST, K_ONE, H_HQ, SH_WIDE);
-      PC_HYST + 9'd53: instr_o = control(CTL_REPORT);
+      PC_HYST + 9'd87: instr_o = control(CTL_EMIT);
+      PC_HYST + 9'd88: instr_o = control(CTL_REPORT);
 
       // preparation chunk 0: 16 Ts, first steps of 1/x_T and 1/x_P
       PC_PREPARE + 9'd0: instr_o = mac(P_XT, SRC_ONE, B_PRM, 6'(PRM_TS), SRC_ZERO, SH_WIDE + 8'sd4);
