@@ -3,11 +3,11 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had only the requirements and the
 plan. Each finding below gives the failing case, its severity, the change made and the test or run that
-covers it. Findings R1 to R13 come from the first review, S1 to S6 from a second review of the plan,
-and F1 from a formal proof. H1 to H3 come from a review of the registered host response, and L1 to L6
-from a review of a bumpless change from hysteresis to deadbeat, each made by a reviewer who had only the
-requirements and the changed part of the specification. C1, D1 and A1 are faults found in testing. A
-row whose test has not landed, or whose fix is not built, says so. Tests are named as in
+covers it. Findings R1 to R13 come from the first review, S1 to S6 from a second review of the plan, and
+F1 from a formal proof. H1 to H3 come from a review of the registered host response, and L1 to L6 and L7
+to L15 from two reviews of a bumpless change from hysteresis to a compare law, each made by a reviewer
+who had only the requirements and the changed part of the specification. C1, D1 and A1 are faults found
+in testing. A row whose test has not landed, or whose fix is not built, says so. Tests are named as in
 ``dv/tests.txt`` and run by ``make test``.
 
 .. list-table::
@@ -199,30 +199,40 @@ row whose test has not landed, or whose fix is not built, says so. Tests are nam
        event leaves the hysteresis vector on for the first 750 cycles of the interval that the
        prediction covers.
      - high
-     - Not built. The change from hysteresis to deadbeat keeps the hysteresis switching until the
-       first deadbeat compares load (see the known issues of the README).
-     - ``top_hyst_to_deadbeat`` (fails, listed as a known failure)
+     - The modulator takes the law of the coming job in the cycle before each carrier point and starts
+       the changeover at the end of the carrier-point cycle (in asynchronous mode at the job event). It
+       returns the scheduler's ``apply_next`` of that cycle with the job event as ``job_apply``.
+     - ``pwm`` (law-change section: SMP_BOTH with EVENT_DELAY 37, asynchronous mode, and the cycle
+       model of ``job_apply`` and of PWM_CARRIER bit 23 in every cycle), ``sched`` (marked and
+       unmarked events), ``top_hyst_to_deadbeat`` (EVENT_DELAY 1500 of 2000, fails on the sample
+       filter, see the README)
 
    * - L2
      - After skipped events a set can be applied without a job between the job event and the pick, so
        the job runs as deadbeat with no changeover.
      - high
-     - Not built, as L1.
-     - ``top_hyst_to_deadbeat`` (fails)
+     - An apply without a job for a run of missed events is given only while the axis is armed by a
+       marked event. Disable, trip and park still apply at once, so the law of a job changes after its
+       carrier point only while the gates are off or held.
+     - ``sched`` (random section with 30% of the events unmarked, and a model of the arming and of
+       every apply with and without a job), ``formal-sched-safety``
 
    * - L3
      - With immediate load a changeover shorter than the dead time plus MIN_PULSE ends while a phase
        is held, and the pulse is cut below MIN_PULSE.
      - medium
-     - Not built, as L1.
-     - none
+     - The pulse rule stays in force after the changeover until the phase makes an edge that the rule
+       did not delay, and a held phase takes no target.
+     - ``pwm`` (every pulse that ends in or after a changeover, MIN_PULSE 40 to 90, with the counts of
+       guarded cycles and late takes)
 
    * - L4
      - A minimum-pulse hold counted from the dead time of the last transfer lets a 20-cycle pulse
        through after a dead-time decrease.
      - low
-     - Not built, as L1.
-     - none
+     - The rule counts from the gate's own turn-on: a state ends only when its request is off or has
+       been on for MIN_PULSE cycles, whatever dead time started it.
+     - ``pwm`` (the same pulse check, with a model that counts the on-time of each request)
 
    * - L5
      - A held voltage fixed in the stationary frame misses the dq voltage of the prediction by about
@@ -240,8 +250,43 @@ row whose test has not landed, or whose fix is not built, says so. Tests are nam
      - The bumpless claim holds only for matching sample and load modes, and a late hysteresis
        reference ends the changeover instead of being used in it.
      - low
-     - Not built, as L1.
+     - The guarantee is stated for SMP_ZERO with LOAD_ZERO, SMP_PERIOD with LOAD_PERIOD and SMP_BOTH
+       with LOAD_BOTH with the job inside one interval. A hysteresis reference written before any
+       reference of a compare law in the changeover is taken into it, and one written after such a
+       reference ends it.
+     - ``pwm`` (late takes with references up to 500 cycles late, changes back to hysteresis before
+       the next event, and the on-time of each phase over every changeover interval of
+       SMP_ZERO/LOAD_ZERO within dead time plus MIN_PULSE plus one cycle of its compare)
+
+   * - L7
+     - A hysteresis-reference job whose ``vref.valid`` comes in the last ten cycles before its deadline
+       is on time, but its compares, which the changeover applies, miss the load point at p, so the
+       hold of the job before is applied (0.022 per unit in i_d at speed 0.5).
+     - medium
+     - Not fixed. The guarantee names the condition that the last hysteresis-reference job's compares
+       are ready before p. Moving the write point of hysteresis jobs to ``compares_ready`` changes the
+       overrun and latency rules of every hysteresis job, which is left to a change of those rules.
      - none
+
+   * - L8
+     - A ``job_apply`` taken before an apply without a job (a trip) stays high on the job event after
+       it and arms the axis for the next commit.
+     - medium
+     - The modulator clears the mark of every event in its delay line, and ``job_apply`` of the job
+       event, in a cycle with ``cfg.apply`` high. The scheduler arms only while the set is ready.
+     - ``pwm`` (applies without a job while a marked event is in flight, with ``job_apply`` checked at
+       every job event), ``sched``
+
+   * - L9
+     - The changeover changes the current's slope at p, the centre of the first deadbeat sample's
+       filter window, which offsets that sample by about 0.1 of the slope change per interval (0.025
+       for a step slewing at 0.25 per interval).
+     - medium
+     - Not fixed. The effect is stated in the specification. Starting the changeover EVENT_DELAY
+       cycles earlier removes the changeover's share, but the deadbeat step's own slope change then
+       offsets the next sample by the same rule, as in every deadbeat step. The remedy for both is a
+       filter term in the deadbeat prediction, a change of the law.
+     - ``top_hyst_to_deadbeat`` (fails on this offset, see the README)
 
    * - L10
      - The hold voltage is not limited, so in field weakening at a low DC link the first deadbeat job
@@ -251,6 +296,50 @@ row whose test has not landed, or whose fix is not built, says so. Tests are nam
        limited hold, and the limit flag is set when k < 1.
      - ``dp_hyst_ref`` (1,021 of the 10,000 jobs with the hold on the circle, and a directed hold on
        the circle followed by a deadbeat job that predicts with the limited U)
+
+   * - L11
+     - The pulse rule can delay a phase's first edge by up to the dead time plus MIN_PULSE, which
+       moves the mean voltage by 0.017 V over a 2000-cycle interval with 12 and 40 cycles.
+     - low
+     - Not fixed. The bound is stated with the guarantee, because the rule keeps every gate pulse at
+       least MIN_PULSE wide.
+     - ``pwm`` (on-time of each phase over every changeover interval of SMP_ZERO/LOAD_ZERO within dead
+       time plus MIN_PULSE plus one cycle of its compare)
+
+   * - L12
+     - A law change that also changes the sample mode, load mode or PRM_PERIOD loads the first
+       compares one carrier point later than predicted.
+     - low
+     - The guarantee needs the same sample mode, load mode, async_enable and PRM_PERIOD in both sets.
+     - none (a condition of the guarantee)
+
+   * - L13
+     - By the text of Integrator flags, the first PI job after an apply without a job carries no init.
+     - low
+     - The text names the change of the active law to PI among the causes of an init request, as the
+       design already does.
+     - ``sched`` (init requests in the model)
+
+   * - L14
+     - At the transfer that starts hysteresis a phase takes the switching state at once and cuts the
+       last pulse of the compares to 18 cycles against MIN_PULSE 50.
+     - low
+     - The pulse rule of the changeover also applies from the transfer that starts hysteresis until an
+       edge that it did not delay.
+     - ``pwm`` (every pulse that starts under a compare law or a changeover, wherever it ends; 51
+       pulses below MIN_PULSE on one seed without the fix)
+
+   * - L15
+     - The changeover was stated empty for any transfer into p + 1, although a late hysteresis
+       transfer there is taken into it; a refilled armed slot was said to give its apply before the
+       next job event; the hold was said to keep the currents of the change, which holds only at
+       standstill.
+     - low
+     - The design starts the changeover unless compares of a compare law transfer into p + 1, and the
+       text says so. The refill sentence is corrected. The Hysteresis reference section says that the
+       hold keeps the currents of its job and that they move over the changeover by as much as their
+       change alters the steady voltage, which the first deadbeat job predicts.
+     - ``pwm`` (cycle model of PWM_CARRIER bit 23); text only for the rest
 
    * - D1
      - Deadbeat voltages lost their 2 LSB accuracy, by up to 3.1 LSB, when a cross-coupling voltage

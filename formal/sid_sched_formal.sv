@@ -19,6 +19,7 @@ module sid_sched_formal
     input logic park_stop,
     input logic parked,
     input logic [NUM_AXES-1:0] job_event,
+    input logic [NUM_AXES-1:0] job_apply,
     input sid_time_t deadline[NUM_AXES],
     input logic [NUM_AXES-1:0] sample_valid,
     input logic [CH_PER_AXIS-1:0] settled[NUM_AXES],
@@ -74,6 +75,7 @@ module sid_sched_formal
     pm.park_stop = park_stop;
     pm.parked = parked;
     events.job_event = job_event;
+    events.job_apply = job_apply;
     events.sample_event = '0;
     events.load_point = '0;
     events.compares_ready = compares_ready;

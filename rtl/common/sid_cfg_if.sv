@@ -89,7 +89,7 @@ interface sid_cfg_if;
   );
 
   modport pwm(
-      input restart, axis_enable, prm, cfg, evt_lock_lost,
+      input restart, axis_enable, prm, prm_shadow, apply, cfg, evt_lock_lost,
       output pwm_status
   );
 

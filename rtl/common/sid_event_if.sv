@@ -3,14 +3,22 @@ interface sid_event_if;
 
   logic [NUM_AXES-1:0] sample_event;
   logic [NUM_AXES-1:0] job_event;
+  logic [NUM_AXES-1:0] job_apply;
   sid_time_t deadline[NUM_AXES];
   logic [NUM_AXES-1:0] load_point;
   logic [NUM_AXES-1:0] compares_ready;
+  logic [NUM_AXES-1:0] apply_next;
 
-  modport pwm(output sample_event, job_event, deadline, load_point, compares_ready);
+  modport pwm(
+      input apply_next,
+      output sample_event, job_event, job_apply, deadline, load_point, compares_ready
+  );
   modport bank(input sample_event);
   modport hyst(input sample_event);
   modport angle(input sample_event, job_event);
-  modport sched(input sample_event, job_event, deadline, load_point, compares_ready);
+  modport sched(
+      input sample_event, job_event, job_apply, deadline, load_point, compares_ready,
+      output apply_next
+  );
 
 endinterface

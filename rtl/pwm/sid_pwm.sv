@@ -36,9 +36,10 @@ module sid_pwm
   } point_e;
 
   // configuration fields
-  // law and reserved bits of the mode word are read by other units
+  // reserved bits of the mode words are read by no unit, and of the shadow set only the law here
   /* verilator lint_off UNUSEDSIGNAL */
   sid_prm_mode_t mode;
+  sid_prm_mode_t shadow_mode;
   /* verilator lint_on UNUSEDSIGNAL */
   sid_period_t prm_period;
   sid_period_t prm_timer;
@@ -50,6 +51,7 @@ module sid_pwm
   logic [7:0] comp_amount;
 
   assign mode = sid_prm_mode_t'(cfg.prm[AXIS][PRM_MODE]);
+  assign shadow_mode = sid_prm_mode_t'(cfg.prm_shadow[AXIS][PRM_MODE]);
   assign prm_period = clamp_period(cfg.prm[AXIS][PRM_PERIOD][PERIOD_W-1:0]);
   assign prm_timer = clamp_period(cfg.prm[AXIS][PRM_TIMER][PERIOD_W-1:0]);
   assign phase_offset = cfg.cfg[AXIS][CFG_PWM_FIRST][PHASE_W-1:0];
@@ -179,7 +181,7 @@ module sid_pwm
     end
   end
 
-  assign period_candidate[PERIOD_HOLD] = period_q;
+  assign period_candidate[PERIOD_HOLD]   = period_q;
   assign period_candidate[PERIOD_SHADOW] = shadow_period;
   assign period_candidate[PERIOD_ACTIVE] = prm_period;
   always_comb begin
@@ -248,8 +250,10 @@ module sid_pwm
   logic [SLOTS-1:0] slot_active_q;
   logic [15:0] slot_remain_q[SLOTS];
   point_e slot_kind_q[SLOTS];
+  logic [SLOTS-1:0] slot_apply_q;
   logic fire;
   point_e fire_kind;
+  logic fire_apply;
   logic slot_free;
   logic [$clog2(SLOTS)-1:0] free_index;
   sid_time_t deadline_q;
@@ -291,10 +295,12 @@ module sid_pwm
   always_comb begin
     fire = point_next && event_delay == '0;
     fire_kind = point_kind;
+    fire_apply = events.apply_next[AXIS];
     for (int i = SLOTS - 1; i >= 0; i--) begin
       if (slot_active_q[i] && slot_remain_q[i] == 16'd1) begin
         fire = 1'b1;
         fire_kind = slot_kind_q[i];
+        fire_apply = slot_apply_q[i];
       end
     end
     if (cfg.restart) begin
@@ -316,6 +322,7 @@ module sid_pwm
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       slot_active_q <= '0;
+      slot_apply_q  <= '0;
       for (int i = 0; i < SLOTS; i++) begin
         slot_remain_q[i] <= '0;
         slot_kind_q[i]   <= POINT_ZERO;
@@ -332,11 +339,17 @@ module sid_pwm
           end
         end
       end
+
+      // a mark belongs to the set that is still pending, so an apply clears the marks in flight
+      if (cfg.apply[AXIS]) begin
+        slot_apply_q <= '0;
+      end
       if (point_next && event_delay != '0) begin
         if (slot_free) begin
           slot_active_q[free_index] <= 1'b1;
           slot_remain_q[free_index] <= event_delay;
           slot_kind_q[free_index]   <= point_kind;
+          slot_apply_q[free_index]  <= events.apply_next[AXIS];
         end else begin
           dropped_q <= dropped_q + 16'd1;
         end
@@ -354,6 +367,31 @@ module sid_pwm
       timer_q <= '0;
     end else begin
       timer_q <= timer_wrap ? '0 : timer_q + sid_period_t'(1);
+    end
+  end
+
+  // Law of the job of the coming carrier point, or of the coming timer event in asynchronous mode.
+  // The scheduler applies a ready set only for an event marked here, so the law is known at the
+  // carrier point although the job issues later.
+  sid_law_e next_law;
+  logic job_next;
+  logic change_law_q;
+  logic change_shadow_q;
+  logic job_apply_q;
+
+  assign next_law = events.apply_next[AXIS] ? shadow_mode.law : mode.law;
+  assign job_next = mode.async_enable ? (timer_wrap && !cfg.restart) :
+      (point_next && (event_delay == '0 || slot_free));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      change_law_q <= 1'b0;
+      change_shadow_q <= 1'b0;
+      job_apply_q <= 1'b0;
+    end else begin
+      change_law_q <= job_next && (next_law == LAW_PI || next_law == LAW_DEADBEAT);
+      change_shadow_q <= events.apply_next[AXIS];
+      job_apply_q <= (mode.async_enable ? events.apply_next[AXIS] : fire_apply) && !cfg.apply[AXIS];
     end
   end
 
@@ -445,6 +483,8 @@ module sid_pwm
   logic [DEAD_W-1:0] loaded_dead_high;
   logic [DEAD_W-1:0] loaded_dead_low;
   logic [15:0] loaded_min_pulse;
+  logic shadow_resume;
+  logic changeover;
 
   sid_pwm_ref u_ref (
       .clk_i(clk_axis_i),
@@ -464,9 +504,11 @@ module sid_pwm
       .dead_high_loaded_i(loaded_dead_high),
       .dead_low_loaded_i(loaded_dead_low),
       .min_pulse_loaded_i(loaded_min_pulse),
+      .changeover_i(changeover),
       .compare_o(shadow_compare),
       .period_o(shadow_period),
       .hyst_o(shadow_hyst),
+      .resume_o(shadow_resume),
       .dead_high_o(shadow_dead_high),
       .dead_low_o(shadow_dead_low),
       .min_pulse_o(shadow_min_pulse),
@@ -490,9 +532,29 @@ module sid_pwm
   logic [DEAD_W-1:0] dead_low_in_use[NUM_LEGS];
   logic [NUM_LEGS-1:0] started;
   logic hyst_active;
+  logic changeover_start;
   sid_period_t compare_in_use[NUM_LEGS];
   sid_period_t ontime[NUM_LEGS];
   logic ontime_valid;
+
+  assign changeover_start = change_law_q && running_q && !clear_now && hyst_active;
+
+  // A changeover for a set that a host reset drops before its apply ends at once, because the job
+  // of its carrier point then runs under the hysteresis law.
+  logic set_pending_q;
+  logic set_pending;
+  logic set_dropped;
+
+  assign set_pending = changeover_start ? change_shadow_q : set_pending_q;
+  assign set_dropped = set_pending && !events.apply_next[AXIS] && !cfg.apply[AXIS];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      set_pending_q <= 1'b0;
+    end else begin
+      set_pending_q <= set_pending && events.apply_next[AXIS];
+    end
+  end
 
   sid_pwm_out u_out (
       .clk_i(clk_axis_i),
@@ -504,10 +566,14 @@ module sid_pwm
       .restart_i(cfg.restart),
       .shadow_compare_i(shadow_compare),
       .shadow_hyst_i(shadow_hyst),
+      .shadow_resume_i(shadow_resume),
       .shadow_dead_high_i(shadow_dead_high),
       .shadow_dead_low_i(shadow_dead_low),
       .shadow_min_pulse_i(shadow_min_pulse),
       .running_i(running_q),
+      .clear_i(clear_now),
+      .changeover_start_i(changeover_start),
+      .changeover_drop_i(set_dropped),
       .sw_valid_i(sw.valid[AXIS]),
       .sw_state_i(sw.state[AXIS]),
       .sample_event_i(sample_event_q),
@@ -519,6 +585,7 @@ module sid_pwm
       .dead_low_o(dead_low_in_use),
       .started_o(started),
       .hyst_o(hyst_active),
+      .changeover_o(changeover),
       .compare_o(compare_in_use),
       .ontime_o(ontime),
       .ontime_valid_o(ontime_valid)
@@ -548,6 +615,7 @@ module sid_pwm
   // outputs
   assign events.sample_event[AXIS] = sample_event_q;
   assign events.job_event[AXIS] = job_event_q;
+  assign events.job_apply[AXIS] = job_apply_q;
   assign events.deadline[AXIS] = deadline_q;
   assign events.load_point[AXIS] = load_point_q;
   assign events.compares_ready[AXIS] = compares_ready;
@@ -559,17 +627,24 @@ module sid_pwm
   // dead times while the phase requests nothing
   for (genvar k = 0; k < NUM_LEGS; k++) begin : g_dead
     assign gate.dead_high[AXIS][k] = (running_q && started[k]) ? dead_high_in_use[k] : dead_high;
-    assign gate.dead_low[AXIS][k] = (running_q && started[k]) ? dead_low_in_use[k] : dead_low;
+    assign gate.dead_low[AXIS][k]  = (running_q && started[k]) ? dead_low_in_use[k] : dead_low;
   end
 
-  assign sw.hyst_active[AXIS] = hyst_active;
+  assign sw.hyst_active[AXIS]  = hyst_active;
   assign sw.ontime_valid[AXIS] = ontime_valid;
   for (genvar k = 0; k < NUM_LEGS; k++) begin : g_ontime
     assign sw.ontime[AXIS][k] = ontime[k];
   end
 
   assign cfg.pwm_status[AXIS][0] = {
-    9'd0, shadow_full_q && period_waits, hyst_active, started, running_q, rising_q, count_q
+    8'd0,
+    changeover,
+    shadow_full_q && period_waits,
+    hyst_active,
+    started,
+    running_q,
+    rising_q,
+    count_q
   };
   assign cfg.pwm_status[AXIS][1] = {shadow_period, period_q};
   assign cfg.pwm_status[AXIS][2] = {compare_in_use[1], compare_in_use[0]};

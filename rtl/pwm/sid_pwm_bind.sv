@@ -12,5 +12,7 @@ bind sid_pwm sid_pwm_checker u_sid_pwm_checker (
     .count(count_q),
     .period(period_q),
     .rising(rising_q),
-    .turning(turning_q)
+    .turning(turning_q),
+    .changeover(u_out.changeover_q),
+    .hyst(u_out.hyst_q)
 );

@@ -14,7 +14,9 @@ module sid_pwm_checker
     input sid_period_t count,
     input sid_period_t period,
     input logic rising,
-    input logic turning
+    input logic turning,
+    input logic changeover,
+    input logic hyst
 );
 
   localparam int REFERENCE_LATENCY = 10;
@@ -76,6 +78,13 @@ module sid_pwm_checker
   a_turning :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       turning == (rising && count >= period - 16'd1));
+
+  // a changeover starts only while the gates run, and ends with the law of hysteresis
+  a_changeover_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(changeover) |-> running);
+
+  a_changeover_law :
+  assert property (@(posedge clk_axis_i) disable iff (!rst_ni) changeover |-> hyst);
 
   // the reference stage stalls while its clock is gated
   a_reference_latency :

@@ -10,10 +10,14 @@ module sid_pwm_out
     input logic restart_i,
     input sid_period_t shadow_compare_i[NUM_LEGS],
     input logic shadow_hyst_i,
+    input logic shadow_resume_i,
     input logic [DEAD_W-1:0] shadow_dead_high_i,
     input logic [DEAD_W-1:0] shadow_dead_low_i,
     input logic [15:0] shadow_min_pulse_i,
     input logic running_i,
+    input logic clear_i,
+    input logic changeover_start_i,
+    input logic changeover_drop_i,
     input logic sw_valid_i,
     input logic [NUM_LEGS-1:0] sw_state_i,
     input logic sample_event_i,
@@ -25,6 +29,7 @@ module sid_pwm_out
     output logic [DEAD_W-1:0] dead_low_o[NUM_LEGS],
     output logic [NUM_LEGS-1:0] started_o,
     output logic hyst_o,
+    output logic changeover_o,
     output sid_period_t compare_o[NUM_LEGS],
     output sid_period_t ontime_o[NUM_LEGS],
     output logic ontime_valid_o
@@ -32,10 +37,15 @@ module sid_pwm_out
 
   localparam logic [DEAD_W-1:0] DEAD_MAX = '1;
   localparam sid_period_t ONTIME_MAX = '1;
+  localparam logic [15:0] RUN_MAX = '1;
 
   logic vertex;
   logic hyst_q;
   logic leave_q;
+  logic changeover_q;
+  logic follow;
+  logic changeover_keep;
+  logic enter_hyst;
   logic [NUM_LEGS-1:0] state_q;
   logic [DEAD_W-1:0] target_dead_high_q;
   logic [DEAD_W-1:0] target_dead_low_q;
@@ -48,6 +58,24 @@ module sid_pwm_out
     return rising ? (count < compare) : (count <= compare);
   endfunction
 
+  // The changeover switches by the compares of the last hysteresis reference. A late hysteresis
+  // reference is taken into it, and one that replaced the first compares of the new law ends it.
+  assign follow = !hyst_q || changeover_q;
+
+  // the switching states of hysteresis end a pulse of the compares only once it is whole
+  assign enter_hyst = transfer_i && shadow_hyst_i && !hyst_q;
+  assign changeover_keep = changeover_q && running_i && !clear_i &&
+      (!transfer_i || (shadow_hyst_i && !shadow_resume_i));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      changeover_q <= 1'b0;
+    end else begin
+      changeover_q <= (changeover_keep || (changeover_start_i && (!transfer_i || shadow_hyst_i))) &&
+          !changeover_drop_i;
+    end
+  end
+
   // the settings of the last transfer come with its compares
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -58,7 +86,7 @@ module sid_pwm_out
       target_dead_low_q <= '0;
       target_min_pulse_q <= '0;
     end else begin
-      leave_q <= transfer_i && hyst_q && !shadow_hyst_i;
+      leave_q <= transfer_i && hyst_q && !shadow_hyst_i && !changeover_q;
       if (transfer_i) begin
         hyst_q <= shadow_hyst_i;
         target_dead_high_q <= shadow_dead_high_i;
@@ -80,6 +108,9 @@ module sid_pwm_out
   logic [NUM_LEGS-1:0] started_q;
   logic [NUM_LEGS-1:0] hold_q;
   logic [NUM_LEGS-1:0] switch_q;
+  logic [NUM_LEGS-1:0] guard_q;
+  logic [NUM_LEGS-1:0] holding_q;
+  logic [15:0] on_run_q[NUM_LEGS];
   logic [DEAD_W-1:0] dead_high_q[NUM_LEGS];
   logic [DEAD_W-1:0] dead_low_q[NUM_LEGS];
   logic [DEAD_W-1:0] dead_high_next_q[NUM_LEGS];
@@ -108,6 +139,13 @@ module sid_pwm_out
     logic compare_at;
     logic start;
     logic started_d;
+    logic state_request;
+    logic allowed;
+    logic guarded;
+    logic intended;
+    logic holding;
+    logic any_d;
+    logic [15:0] on_run_d;
     logic hold;
     logic release_hold;
     logic carrier_state;
@@ -139,8 +177,15 @@ module sid_pwm_out
     assign flip = vertex && held_q[k] && (zero_use || full_use) && (zero_target || full_target);
     // a hold keeps the switching state across a carrier restart or the end of hysteresis
     assign hold = hold_q[k] || (leave_q && started_q[k]);
-    assign take = pending_q[k] && (!started_q[k] || hyst_q || leave_q ||
-        (!hold_q[k] && (!lock_q[k] || vertex) && (same || flip)));
+
+    // Under the pulse rule a phase ends its state only with no pulse or a whole one at the gate,
+    // and takes no target before.
+    assign state_request = switch_q[k] ? request_q[2*k] : request_q[2*k+1];
+    assign allowed = !state_request || on_run_q[k] >= target_min_pulse_q;
+    assign guarded = (changeover_q || guard_q[k]) && !allowed;
+
+    assign take = pending_q[k] && !guarded && (!started_q[k] || (hyst_q && !changeover_q) ||
+        leave_q || (!hold_q[k] && (!lock_q[k] || vertex) && (same || flip)));
     assign compare = take ? target_q[k] : use_q[k];
     assign compare_zero = take ? zero_target : zero_use;
     assign compare_full = take ? full_target : full_use;
@@ -165,7 +210,20 @@ module sid_pwm_out
     end
 
     assign started_d = running_i && (started_q[k] || start);
-    assign switch_d = hyst_q ? state_q[k] : (hold && !release_hold) ? switch_q[k] : carrier_state;
+
+    always_comb begin
+      if (!follow) begin
+        intended = state_q[k];
+      end else if (hold && !release_hold) begin
+        intended = switch_q[k];
+      end else begin
+        intended = carrier_state;
+      end
+    end
+
+    // the guard lasts until an edge that it did not delay, so a late pulse is never cut
+    assign switch_d = guarded ? switch_q[k] : intended;
+    assign holding = guarded && (intended != switch_q[k]);
 
     // dead times change at a state edge, so a turn-on under way keeps the delay it started with,
     // and follow the taken compares while the phase is not started
@@ -195,7 +253,19 @@ module sid_pwm_out
 
     // a gate that is on stays on while its state holds, so a new dead time never cuts it
     assign high_d = started_d && switch_d && (request_q[2*k] || high_ready);
-    assign low_d = started_d && !switch_d && (request_q[2*k+1] || low_ready);
+    assign low_d  = started_d && !switch_d && (request_q[2*k+1] || low_ready);
+
+    // cycles for which the request of the present state has been on
+    assign any_d  = high_d || low_d;
+    always_comb begin
+      if (!any_d) begin
+        on_run_d = '0;
+      end else if (edge_d) begin
+        on_run_d = 16'd1;
+      end else begin
+        on_run_d = (on_run_q[k] == RUN_MAX) ? RUN_MAX : on_run_q[k] + 16'd1;
+      end
+    end
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
@@ -207,6 +277,9 @@ module sid_pwm_out
         started_q[k] <= 1'b0;
         hold_q[k] <= 1'b0;
         switch_q[k] <= 1'b0;
+        guard_q[k] <= 1'b0;
+        holding_q[k] <= 1'b0;
+        on_run_q[k] <= '0;
         dead_high_q[k] <= '0;
         dead_low_q[k] <= '0;
         dead_high_next_q[k] <= '0;
@@ -229,19 +302,23 @@ module sid_pwm_out
           held_q[k] <= 1'b0;
         end
 
-        if (take && started_q[k] && !same) begin
+        if (take && started_q[k] && !same && follow) begin
           lock_q[k] <= 1'b1;
         end else if (vertex) begin
           lock_q[k] <= 1'b0;
         end
 
         started_q[k] <= started_d;
-        if (restart_i && !hyst_q) begin
+        if (restart_i && follow) begin
           hold_q[k] <= started_q[k];
         end else begin
-          hold_q[k] <= started_d && hold && !release_hold && !hyst_q;
+          hold_q[k] <= started_d && hold && !release_hold && follow;
         end
         switch_q[k] <= switch_d;
+        guard_q[k] <= running_i && !clear_i &&
+            (changeover_q || enter_hyst || (guard_q[k] && !(edge_d && !holding_q[k])));
+        holding_q[k] <= holding;
+        on_run_q[k] <= on_run_d;
         dead_high_q[k] <= dead_high_d;
         dead_low_q[k] <= dead_low_d;
         dead_high_next_q[k] <= dead_high_next_d;
@@ -282,6 +359,7 @@ module sid_pwm_out
   assign dead_low_o = dead_low_q;
   assign started_o = started_q;
   assign hyst_o = hyst_q;
+  assign changeover_o = changeover_q;
   assign compare_o = use_q;
   assign ontime_o = ontime_q;
   assign ontime_valid_o = ontime_valid_q;

@@ -18,9 +18,11 @@ module sid_pwm_ref
     input logic [DEAD_W-1:0] dead_high_loaded_i,
     input logic [DEAD_W-1:0] dead_low_loaded_i,
     input logic [15:0] min_pulse_loaded_i,
+    input logic changeover_i,
     output sid_period_t compare_o[NUM_LEGS],
     output sid_period_t period_o,
     output logic hyst_o,
+    output logic resume_o,
     output logic [DEAD_W-1:0] dead_high_o,
     output logic [DEAD_W-1:0] dead_low_o,
     output logic [15:0] min_pulse_o,
@@ -84,6 +86,20 @@ module sid_pwm_ref
   sid_q15_t alpha1_q;
   sid_period_t period1_q;
   logic hyst1_q;
+  logic resume1_q;
+  logic compare_seen_q;
+  logic hyst_law;
+
+  assign hyst_law = (law_i == LAW_HYST_VAR) || (law_i == LAW_HYST_LIM);
+
+  // a hysteresis reference written after one of a compare law in a changeover ends it
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      compare_seen_q <= 1'b0;
+    end else begin
+      compare_seen_q <= changeover_i && (compare_seen_q || (valid_i && !hyst_law));
+    end
+  end
   setting_t setting1_q;
   loaded_t loaded1_q;
   logic [NUM_LEGS-1:0] pos1_q;
@@ -102,7 +118,8 @@ module sid_pwm_ref
       beta_product_q <= v_beta_i * SQRT3_HALF;
       alpha1_q <= v_alpha_i;
       period1_q <= period_i;
-      hyst1_q <= (law_i == LAW_HYST_VAR) || (law_i == LAW_HYST_LIM);
+      hyst1_q <= hyst_law;
+      resume1_q <= hyst_law && compare_seen_q;
       setting1_q <= '{dead_high_i, dead_low_i, min_pulse_i, amount_i};
       if (running_i) begin
         loaded1_q <= '{dead_high_loaded_i, dead_low_loaded_i, min_pulse_loaded_i};
@@ -119,6 +136,7 @@ module sid_pwm_ref
   volt_t phase2_q[NUM_LEGS];
   sid_period_t period2_q;
   logic hyst2_q;
+  logic resume2_q;
   setting_t setting2_q;
   limits_t limits2_q;
   logic [NUM_LEGS-1:0] pos2_q;
@@ -144,6 +162,7 @@ module sid_pwm_ref
       phase2_q[2] <= -beta_scaled - (alpha_scaled <<< 1);
       period2_q <= period1_q;
       hyst2_q <= hyst1_q;
+      resume2_q <= resume1_q;
       setting2_q <= setting1_q;
       limits2_q.high <= pulse_limit(
           setting1_q.dead_high, setting1_q.min_pulse, loaded1_q.dead_high, loaded1_q.min_pulse
@@ -163,6 +182,7 @@ module sid_pwm_ref
   volt_t low3_q;
   sid_period_t period3_q;
   logic hyst3_q;
+  logic resume3_q;
   setting_t setting3_q;
   limits_t limits3_q;
   logic [NUM_LEGS-1:0] pos3_q;
@@ -188,6 +208,7 @@ module sid_pwm_ref
       low3_q <= (low01 < phase2_q[2]) ? low01 : phase2_q[2];
       period3_q <= period2_q;
       hyst3_q <= hyst2_q;
+      resume3_q <= resume2_q;
       setting3_q <= setting2_q;
       limits3_q <= limits2_q;
       pos3_q <= pos2_q;
@@ -199,6 +220,7 @@ module sid_pwm_ref
   duty_t duty4_q[NUM_LEGS];
   sid_period_t period4_q;
   logic hyst4_q;
+  logic resume4_q;
   setting_t setting4_q;
   limits_t limits4_q;
   logic [NUM_LEGS-1:0] pos4_q;
@@ -244,6 +266,7 @@ module sid_pwm_ref
       duty4_q <= duty;
       period4_q <= period3_q;
       hyst4_q <= hyst3_q;
+      resume4_q <= resume3_q;
       setting4_q <= setting3_q;
       limits4_q <= limits3_q;
       pos4_q <= pos3_q;
@@ -263,6 +286,7 @@ module sid_pwm_ref
   logic [PART_W-1:0] part_high5_q;
   sid_period_t period5_q;
   logic hyst5_q;
+  logic resume5_q;
   setting_t setting5_q;
   limits_t limits5_q;
   logic [1:0] sign5_q;
@@ -282,6 +306,7 @@ module sid_pwm_ref
       phase5_q <= lane_phase_q;
       period5_q <= period4_q;
       hyst5_q <= hyst4_q;
+      resume5_q <= resume4_q;
       setting5_q <= setting4_q;
       limits5_q <= limits4_q;
       sign5_q <= {neg4_q[0] && !pos4_q[0], pos4_q[0]};
@@ -294,6 +319,7 @@ module sid_pwm_ref
   logic [PRODUCT_W-1:0] product6_q;
   sid_period_t period6_q;
   logic hyst6_q;
+  logic resume6_q;
   setting_t setting6_q;
   limits_t limits6_q;
   logic [1:0] sign6_q;
@@ -312,6 +338,7 @@ module sid_pwm_ref
       phase6_q <= phase5_q;
       period6_q <= period5_q;
       hyst6_q <= hyst5_q;
+      resume6_q <= resume5_q;
       setting6_q <= setting5_q;
       limits6_q <= limits5_q;
       sign6_q <= sign5_q;
@@ -324,6 +351,7 @@ module sid_pwm_ref
   sid_period_t compare7_q;
   sid_period_t period7_q;
   logic hyst7_q;
+  logic resume7_q;
   loaded_t setting7_q;
   limits_t limits7_q;
   sid_period_t compensated;
@@ -362,6 +390,7 @@ module sid_pwm_ref
       phase7_q <= phase6_q;
       period7_q <= period6_q;
       hyst7_q <= hyst6_q;
+      resume7_q <= resume6_q;
       setting7_q <= '{setting6_q.dead_high, setting6_q.dead_low, setting6_q.min_pulse};
       limits7_q <= limits6_q;
     end
@@ -389,6 +418,7 @@ module sid_pwm_ref
   sid_period_t shadow_q[NUM_LEGS];
   sid_period_t shadow_period_q;
   logic shadow_hyst_q;
+  logic shadow_resume_q;
   loaded_t shadow_setting_q;
   logic ready_toggle_q;
 
@@ -405,6 +435,7 @@ module sid_pwm_ref
       end
       shadow_period_q <= '0;
       shadow_hyst_q <= 1'b0;
+      shadow_resume_q <= 1'b0;
       shadow_setting_q <= '0;
       ready_toggle_q <= 1'b0;
     end else begin
@@ -415,6 +446,7 @@ module sid_pwm_ref
         shadow_q[2] <= suppressed;
         shadow_period_q <= period7_q;
         shadow_hyst_q <= hyst7_q;
+        shadow_resume_q <= resume7_q;
         shadow_setting_q <= setting7_q;
       end
     end
@@ -423,6 +455,7 @@ module sid_pwm_ref
   assign compare_o = shadow_q;
   assign period_o = shadow_period_q;
   assign hyst_o = shadow_hyst_q;
+  assign resume_o = shadow_resume_q;
   assign dead_high_o = shadow_setting_q.dead_high;
   assign dead_low_o = shadow_setting_q.dead_low;
   assign min_pulse_o = shadow_setting_q.min_pulse;

@@ -180,7 +180,9 @@ module sid_sched
   logic [NUM_AXES-1:0] prep_want;
   logic [NUM_AXES-1:0] apply_ready;
   logic [NUM_AXES-1:0] apply_free_cond;
+  logic [NUM_AXES-1:0] apply_due;
   logic [NUM_AXES-1:0] reprep_finish;
+  logic [NUM_AXES-1:0] armed_q;
 
   always_comb begin
     for (int n = 0; n < NUM_AXES; n++) begin
@@ -188,7 +190,11 @@ module sid_sched
       prep_done[n] = prep_count[n] >= PREP_TOTAL;
       prep_want[n] = (commit_live[n] || !coef_valid_q[n]) && !prep_done[n] && !cfg.host_reset;
       apply_ready[n] = commit_live[n] && coef_valid_q[n] && prep_done[n];
-      apply_free_cond[n] = !cfg.axis_enable[n] || trip.tripped[n] || pm.parked || (miss_run[n] != '0);
+      // a run of missed events applies the set only for an event that the modulator marked, so
+      // that no job changes its law after its carrier point while the gates run
+      apply_free_cond[n] = !cfg.axis_enable[n] || trip.tripped[n] || pm.parked ||
+          (armed_q[n] && (miss_run[n] != '0));
+      apply_due[n] = apply_ready[n] && (armed_q[n] || apply_free_cond[n]);
       reprep_finish[n] = !coef_valid_q[n] && prep_done[n] && !job.busy && !issue_q;
     end
   end
@@ -250,8 +256,9 @@ module sid_sched
       end
     end
 
-    pick_control = can_pick && (|winner) && !apply_ready[winner_axis];
-    pick_apply = can_pick && (|winner) && apply_ready[winner_axis] && !apply_free_cond[winner_axis];
+    pick_control = can_pick && (|winner) && !apply_due[winner_axis];
+    pick_apply = can_pick && (|winner) && apply_ready[winner_axis] && armed_q[winner_axis] &&
+        !apply_free_cond[winner_axis];
     pick_prep = can_pick && !(|ready) && !reserve_valid && (|prep_want);
     issue_now = pick_control || pick_prep;
     issue_axis = pick_control ? winner_axis : prep_axis;
@@ -590,8 +597,24 @@ module sid_sched
   end
 
   assign cfg.apply = apply_q;
+  assign events.apply_next = apply_ready;
+
+  // the set is applied for the job event whose carrier point saw it ready
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      armed_q <= '0;
+    end else begin
+      for (int n = 0; n < NUM_AXES; n++) begin
+        if (apply_now[n] || !apply_ready[n]) begin
+          armed_q[n] <= 1'b0;
+        end else if (trigger[n]) begin
+          armed_q[n] <= events.job_apply[n];
+        end
+      end
+    end
+  end
   assign cfg.coef_active = coef_bank_q;
-  assign cfg.coef_valid = coef_valid_q;
+  assign cfg.coef_valid  = coef_valid_q;
 
   // events and faults
   logic [NUM_AXES-1:0] overrun_q;

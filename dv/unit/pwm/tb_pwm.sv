@@ -84,6 +84,15 @@ module tb_pwm;
   int cov_period_wait;
   int cov_hold;
   int cov_release;
+  int cov_changeover;
+  int cov_guard;
+  int cov_late_take;
+  int cov_resume;
+  int cov_early_marked;
+  int cov_dropped;
+  int cov_drop_end;
+  int cov_start_take;
+  int cov_changeover_ontime;
 
   typedef struct {
     int dead_high;
@@ -96,12 +105,14 @@ module tb_pwm;
     int compare[3];
     int period;
     bit hyst;
+    bit resume;
     setting_t setting;
   } reference_t;
 
   typedef struct {
     longint due;
     int kind;
+    bit apply;
   } pending_t;
 
   // carrier and gate enable, clk_i
@@ -122,6 +133,15 @@ module tb_pwm;
   int m_shadow[NUM_AXES][3];
   int m_shadow_period[NUM_AXES];
   bit m_shadow_hyst[NUM_AXES];
+  bit m_shadow_resume[NUM_AXES];
+  bit m_changeover[NUM_AXES];
+  bit m_change_law[NUM_AXES];
+  bit m_change_shadow[NUM_AXES];
+  bit m_set_pending[NUM_AXES];
+  bit m_compare_seen[NUM_AXES];
+  bit m_guard[NUM_AXES][3];
+  bit m_holding[NUM_AXES][3];
+  int m_on_run[NUM_AXES][3];
   setting_t m_shadow_setting[NUM_AXES];
   setting_t m_loaded[NUM_AXES];
   bit m_leave[NUM_AXES];
@@ -151,6 +171,7 @@ module tb_pwm;
   bit e_load[NUM_AXES];
   bit e_ready[NUM_AXES];
   bit e_ontime_valid[NUM_AXES];
+  bit e_job_apply[NUM_AXES];
 
   function automatic int clamp_period(input int value);
     return (value < 16) ? 16 : value;
@@ -259,6 +280,12 @@ module tb_pwm;
     m_pipe[n].delete();
     m_shadow_period[n] = 0;
     m_shadow_hyst[n] = 0;
+    m_shadow_resume[n] = 0;
+    m_changeover[n] = 0;
+    m_change_law[n] = 0;
+    m_change_shadow[n] = 0;
+    m_set_pending[n] = 0;
+    m_compare_seen[n] = 0;
     m_shadow_setting[n] = '{0, 0, 0};
     m_loaded[n] = '{0, 0, 0};
     m_leave[n] = 0;
@@ -282,7 +309,11 @@ module tb_pwm;
       m_dead_low_next[n][k] = 0;
       m_acc[n][k] = 0;
       m_ontime[n][k] = 0;
+      m_guard[n][k] = 0;
+      m_holding[n][k] = 0;
+      m_on_run[n][k] = 0;
     end
+    e_job_apply[n] = 0;
     e_sample[n] = 0;
     e_job[n] = 0;
     e_deadline[n] = 0;
@@ -328,6 +359,13 @@ module tb_pwm;
     int dead_low;
     bit [5:0] request_next;
     bit sample_now;
+    bit fire_apply;
+    bit job_next;
+    bit start_changeover;
+    bit set_pending;
+    bit set_dropped;
+    sid_law_e next_law;
+    sid_prm_mode_t shadow_mode;
 
     mode = prm_mode(n);
     enable = cfg.axis_enable[n];
@@ -409,9 +447,11 @@ module tb_pwm;
     endcase
     fire = point && delay == 0;
     fire_kind = kind;
+    fire_apply = events.apply_next[n];
     for (int i = 0; i < m_due[n].size(); i++) begin
       if (m_due[n][i].due == m_now + 1) begin
         fire_kind = m_due[n][i].kind;
+        fire_apply = m_due[n][i].apply;
         fire = 1;
       end
     end
@@ -426,15 +466,37 @@ module tb_pwm;
     for (int i = m_due[n].size() - 1; i >= 0; i--) begin
       if (m_due[n][i].due <= m_now + 1) m_due[n].delete(i);
     end
+    if (cfg.apply[n]) begin
+      for (int i = 0; i < m_due[n].size(); i++) begin
+        if (m_due[n][i].apply && m_due[n][i].due > m_now + 1) cov_early_marked++;
+        m_due[n][i].apply = 0;
+      end
+      if (fire && fire_apply) cov_early_marked++;
+    end
     if (point && delay != 0 && active < SLOTS) begin
       pending_t p;
-      p.due  = m_now + 1 + delay;
-      p.kind = kind;
+      p.due   = m_now + 1 + delay;
+      p.kind  = kind;
+      p.apply = events.apply_next[n];
       m_due[n].push_back(p);
     end
 
     tick = !cfg.restart && m_timer[n] + 1 >= timer_period;
     m_timer[n] = cfg.restart ? 0 : (m_timer[n] + 1 >= timer_period) ? 0 : m_timer[n] + 1;
+
+    // the law of the coming job, taken before its carrier point (or timer event)
+    job_next = mode.async_enable ? tick : point && (delay == 0 || active < SLOTS);
+    shadow_mode = sid_prm_mode_t'(cfg.prm_shadow[n][PRM_MODE]);
+    next_law = events.apply_next[n] ? shadow_mode.law : mode.law;
+    start_changeover = m_change_law[n] && m_running[n] && !clear && m_hyst[n];
+    m_change_law[n] = job_next && (next_law == LAW_PI || next_law == LAW_DEADBEAT);
+
+    // a set dropped before its apply ends the changeover started for it
+    set_pending = start_changeover ? m_change_shadow[n] : m_set_pending[n];
+    set_dropped = set_pending && !events.apply_next[n] && !cfg.apply[n];
+    if (set_dropped) cov_dropped++;
+    m_set_pending[n] = set_pending && events.apply_next[n];
+    m_change_shadow[n] = events.apply_next[n];
 
     // axis domain
     vertex = (m_rising[n] && m_count[n] == 0) || (!m_rising[n] && m_count[n] == m_period[n]);
@@ -453,8 +515,12 @@ module tb_pwm;
         r.left   = LATENCY;
         r.period = prm_period(n);
         r.hyst   = hyst_law;
+        r.resume = hyst_law && m_compare_seen[n];
         m_pipe[n].push_back(r);
       end
+      m_compare_seen[n] = m_changeover[n] && (m_compare_seen[n] ||
+                                              (vref.valid[n] && vref.law[n] != LAW_HYST_VAR &&
+                                               vref.law[n] != LAW_HYST_LIM));
 
       for (int k = 0; k < 3; k++) begin
         bit same;
@@ -468,6 +534,11 @@ module tb_pwm;
         bit start;
         bit started_next;
         int run_next;
+        bit follow;
+        bit state_request;
+        bit allowed;
+        bit guarded;
+        bit intended;
         int dead_high_next;
         int dead_low_next;
         same = high_state(m_count[n], m_rising[n], m_period[n], m_use[n][k]) ==
@@ -475,8 +546,16 @@ module tb_pwm;
         flip = vertex && m_held[n][k] && extreme(m_use[n][k], m_period[n]) &&
             extreme(m_target[n][k], m_period[n]);
         hold = m_hold[n][k] || (m_leave[n] && m_started[n][k]);
-        take = m_pending[n][k] && (!m_started[n][k] || m_hyst[n] || m_leave[n] ||
+        // leaving hysteresis, a state ends only with no pulse or a whole one at the gate
+        follow = !m_hyst[n] || m_changeover[n];
+        state_request = m_last[n][k] ? m_request[n][2*k] : m_request[n][2*k+1];
+        allowed = !state_request || m_on_run[n][k] >= m_loaded[n].min_pulse;
+        guarded = (m_changeover[n] || m_guard[n][k]) && !allowed;
+        if (guarded && m_running[n]) cov_guard++;
+        take = m_pending[n][k] && !guarded && (!m_started[n][k] ||
+                                               (m_hyst[n] && !m_changeover[n]) || m_leave[n] ||
                                    (!m_hold[n][k] && (!m_lock[n][k] || vertex) && (same || flip)));
+        if (take && m_changeover[n]) cov_late_take++;
         compare = take ? m_target[n][k] : m_use[n][k];
         if (take && m_started[n][k] && !same) cov_flip++;
         if (m_pending[n][k] && !take && m_started[n][k] && m_target[n][k] != m_use[n][k]) begin
@@ -489,9 +568,10 @@ module tb_pwm;
           if (release_now) cov_release++;
           else cov_hold++;
         end
-        if (m_hyst[n]) state = m_state[n][k];
-        else if (hold && !release_now) state = m_last[n][k];
-        else state = carrier;
+        if (!follow) intended = m_state[n][k];
+        else if (hold && !release_now) intended = m_last[n][k];
+        else intended = carrier;
+        state = guarded ? m_last[n][k] : intended;
         if (m_hyst[n]) start = 1;
         else if (compare == 0) start = m_rising[n] && m_count[n] == 0;
         else if (compare >= m_period[n]) start = !m_rising[n] && m_count[n] == m_period[n];
@@ -512,8 +592,15 @@ module tb_pwm;
         request_next[2*k+1] = started_next && !state &&
             (m_request[n][2*k+1] || run_next >= dead_low_next);
 
-        if (cfg.restart && !m_hyst[n]) m_hold[n][k] = m_started[n][k];
-        else m_hold[n][k] = started_next && hold && !release_now && !m_hyst[n];
+        if (cfg.restart && follow) m_hold[n][k] = m_started[n][k];
+        else m_hold[n][k] = started_next && hold && !release_now && follow;
+        m_guard[n][k] = m_running[n] && !clear &&
+            (m_changeover[n] || (transfer && m_shadow_hyst[n] && !m_hyst[n]) ||
+             (m_guard[n][k] && !(state != m_last[n][k] && !m_holding[n][k])));
+        m_holding[n][k] = guarded && intended != m_last[n][k];
+        if (!(request_next[2*k] || request_next[2*k+1])) m_on_run[n][k] = 0;
+        else if (state != m_last[n][k]) m_on_run[n][k] = 1;
+        else if (m_on_run[n][k] < 65535) m_on_run[n][k]++;
         if (transfer) begin
           m_target[n][k]  = m_shadow[n][k];
           m_pending[n][k] = 1;
@@ -522,7 +609,7 @@ module tb_pwm;
         end
         if (vertex) m_held[n][k] = 1;
         else if (take) m_held[n][k] = 0;
-        if (take && m_started[n][k] && !same) m_lock[n][k] = 1;
+        if (take && m_started[n][k] && !same && follow) m_lock[n][k] = 1;
         else if (vertex) m_lock[n][k] = 0;
         m_use[n][k] = compare;
         m_started[n][k] = started_next;
@@ -540,7 +627,16 @@ module tb_pwm;
       end
       m_request[n] = request_next;
       e_ontime_valid[n] = sample_now;
-      m_leave[n] = transfer && m_hyst[n] && !m_shadow_hyst[n];
+      m_leave[n] = transfer && m_hyst[n] && !m_shadow_hyst[n] && !m_changeover[n];
+      if (start_changeover && (!transfer || m_shadow_hyst[n]) && !m_changeover[n]) begin
+        cov_changeover++;
+        if (transfer) cov_start_take++;
+      end
+      if (m_changeover[n] && transfer && m_shadow_hyst[n] && m_shadow_resume[n]) cov_resume++;
+      if (set_dropped && (m_changeover[n] || start_changeover)) cov_drop_end++;
+      m_changeover[n] = ((m_changeover[n] && m_running[n] && !clear &&
+                          (!transfer || (m_shadow_hyst[n] && !m_shadow_resume[n]))) ||
+                         (start_changeover && (!transfer || m_shadow_hyst[n]))) && !set_dropped;
       if (transfer) begin
         m_hyst[n]   = m_shadow_hyst[n];
         m_loaded[n] = m_shadow_setting[n];
@@ -552,6 +648,7 @@ module tb_pwm;
         m_shadow[n] = m_pipe[n][0].compare;
         m_shadow_period[n] = m_pipe[n][0].period;
         m_shadow_hyst[n] = m_pipe[n][0].hyst;
+        m_shadow_resume[n] = m_pipe[n][0].resume;
         m_shadow_setting[n] = m_pipe[n][0].setting;
         void'(m_pipe[n].pop_front());
         e_ready[n] = 1;
@@ -573,6 +670,7 @@ module tb_pwm;
     // outputs of the next cycle
     e_sample[n] = fire && enable && en && !pm.parked;
     e_job[n] = (mode.async_enable ? tick : fire) && enable && en && !pm.parked;
+    e_job_apply[n] = (mode.async_enable ? events.apply_next[n] : fire_apply) && !cfg.apply[n];
     to_zero = m_rising[n] ? 2 * m_period[n] - m_count[n] : m_count[n];
     to_top = m_rising[n] ? m_period[n] - m_count[n] : m_count[n] + m_period[n];
     if (mode.async_enable) begin
@@ -644,6 +742,12 @@ module tb_pwm;
         end
         if (events.job_event[n] !== e_job[n])
           mismatch(n, "job_event", events.job_event[n], e_job[n]);
+        if (e_job[n] && events.job_apply[n] !== e_job_apply[n]) begin
+          mismatch(n, "job_apply", events.job_apply[n], e_job_apply[n]);
+        end
+        if (cfg.pwm_status[n][0][23] !== m_changeover[n]) begin
+          mismatch(n, "changeover", cfg.pwm_status[n][0][23], m_changeover[n]);
+        end
         if (e_job[n] && events.deadline[n] !== sid_time_t'(e_deadline[n])) begin
           mismatch(n, "deadline", events.deadline[n], e_deadline[n]);
         end
@@ -750,6 +854,119 @@ module tb_pwm;
     end
   end
 
+  // Over a sample interval covered by a changeover the on-time of each phase is that of its
+  // compare to within its dead time plus the minimum pulse, and one cycle for the carrier point.
+  bit ontime_watch;
+  bit [NUM_AXES-1:0] covered;
+  bit [NUM_AXES-1:0] judge;
+  longint since_event[NUM_AXES];
+  int held_compare[NUM_AXES][3];
+  int judged_compare[NUM_AXES][3];
+
+  always @(negedge clk) begin
+    for (int n = 0; n < NUM_AXES; n++) begin
+      sid_prm_mode_t mode;
+      bit plain;
+      int use_now[3];
+      mode = prm_mode(n);
+      plain = ontime_watch && rst_n && mode.sample_mode == SMP_ZERO &&
+          mode.load_mode == LOAD_ZERO && !mode.async_enable && cfg.cfg[n][W_EVENT][15:0] == 0;
+      use_now[0] = int'(cfg.pwm_status[n][2][15:0]);
+      use_now[1] = int'(cfg.pwm_status[n][2][31:16]);
+      use_now[2] = int'(cfg.pwm_status[n][3][15:0]);
+
+      // the counts of the interval that ended at the last event show one cycle after it
+      if (judge[n] && sw.ontime_valid[n]) begin
+        int bound;
+        bound = int'(cfg.cfg[n][W_DEAD][7:0]);
+        if (int'(cfg.cfg[n][W_DEAD][15:8]) > bound) bound = int'(cfg.cfg[n][W_DEAD][15:8]);
+        bound += int'(cfg.cfg[n][W_MIN][15:0]) + 1;
+        cov_changeover_ontime++;
+        for (int k = 0; k < 3; k++) begin
+          int want;
+          int got;
+          want = (judged_compare[n][k] >= m_period[n]) ? 2 * m_period[n] :
+              2 * judged_compare[n][k];
+          got = int'(sw.ontime[n][k]);
+          checks++;
+          if (got - want > bound || want - got > bound) begin
+            mismatch(n, $sformatf("on-time of phase %0d over a changeover interval", k), got,
+                     want);
+          end
+        end
+      end
+      if (sw.ontime_valid[n]) judge[n] = 0;
+
+      if (!plain) begin
+        covered[n] = 0;
+        since_event[n] = -1;
+      end else if (events.sample_event[n]) begin
+        // an interval cut by a restart is not a carrier period
+        if (covered[n] && since_event[n] == 2 * longint'(m_period[n]) - 1) begin
+          judge[n] = 1;
+          for (int k = 0; k < 3; k++) judged_compare[n][k] = held_compare[n][k];
+        end
+        covered[n] = 1;
+        since_event[n] = 0;
+      end else if (since_event[n] >= 0) begin
+        since_event[n]++;
+        if (!cfg.pwm_status[n][0][23] || !cfg.pwm_status[n][0][17]) covered[n] = 0;
+        for (int k = 0; k < 3; k++) begin
+          if (since_event[n] == 1) held_compare[n][k] = use_now[k];
+          else if (use_now[k] != held_compare[n][k]) covered[n] = 0;
+        end
+      end
+    end
+  end
+
+  // Under law changes the pulses of hysteresis are not held to the minimum, but every pulse that
+  // ends in a changeover, or starts under a compare law or a changeover, is.
+  bit law_pulse_check;
+  int law_pulses;
+  longint law_rise[NUM_AXES][6];
+  bit law_rise_ok[NUM_AXES][6];
+  bit [5:0] law_last[NUM_AXES];
+  bit law_mode_ok[NUM_AXES];
+  bit law_changeover[NUM_AXES];
+
+  // a pulse that spans a change of MIN_PULSE is held to the smaller value
+  function automatic longint law_floor(input int n);
+    longint now;
+    now = longint'(cfg.cfg[n][W_MIN][15:0]);
+    if (cycle - settings_changed[n] < 6 * longint'(m_period[n]) + 400 && min_before[n] < now) begin
+      return min_before[n];
+    end
+    return now;
+  endfunction
+
+  always @(negedge clk) begin
+    for (int n = 0; n < NUM_AXES; n++) begin
+      bit mode_ok;
+      bit running;
+      running = cfg.pwm_status[n][0][17];
+      mode_ok = !cfg.pwm_status[n][0][21] || cfg.pwm_status[n][0][23];
+      for (int g = 0; g < 6; g++) begin
+        bit now;
+        now = gate.request[n][g];
+        if (now && !law_last[n][g]) begin
+          law_rise[n][g] = cycle;
+          law_rise_ok[n][g] = mode_ok;
+        end else if (!now && law_last[n][g] && law_pulse_check && running && rst_n &&
+                     (law_changeover[n] || law_rise_ok[n][g])) begin
+          law_pulses++;
+          if (cycle - law_rise[n][g] < law_floor(n)) begin
+            mismatch(n, $sformatf("pulse of gate %0d at a law change", g), cycle - law_rise[n][g],
+                     law_floor(n));
+          end
+        end
+        if (!running) law_rise_ok[n][g] = 0;
+      end
+      law_last[n] = gate.request[n];
+      law_mode_ok[n] = mode_ok;
+      law_changeover[n] = cfg.pwm_status[n][0][23];
+    end
+  end
+
   // Around a change of the settings a pulse may be formed under the old and the new values, so
   // it is held to the smaller of the two for a few carrier periods.
   always @(negedge clk) begin
@@ -805,6 +1022,20 @@ module tb_pwm;
   int fixed_alpha;
   int fixed_jitter;
 
+  // law changes as the scheduler makes them: a commit makes apply_next high after its
+  // preparation, and the set is applied with the job of an event that carries job_apply
+  bit law_plan;
+  bit quick_return;
+  int drop_rate;
+  int early_rate;
+  int cov_early_apply;
+  longint pick_at[NUM_AXES];
+  bit pick_drop[NUM_AXES];
+  int cov_host_drop;
+  int commit_rate;
+  longint apply_at[NUM_AXES];
+  sid_law_e vref_law[NUM_AXES];
+
   function automatic int random_range(input int low, input int high);
     return low + int'($urandom_range(high - low));
   endfunction
@@ -828,13 +1059,18 @@ module tb_pwm;
 
   always @(negedge clk) begin
     vref.valid <= '0;
+    cfg.apply <= '0;
     sw.valid <= '0;
     cfg.evt_lock_lost <= '0;
     if (!rst_n) begin
       for (int n = 0; n < NUM_AXES; n++) begin
         vref_due[n]  = -1;
         last_vref[n] = -100;
+        apply_at[n]  = -1;
+        pick_at[n]   = -1;
+        pick_drop[n] = 0;
       end
+      events.apply_next <= '0;
     end else begin
       for (int n = 0; n < NUM_AXES; n++) begin
         if (force_vref[n]) begin
@@ -849,14 +1085,73 @@ module tb_pwm;
         end else if (lock_rate > 0 && $urandom_range(lock_rate - 1) == 0) begin
           cfg.evt_lock_lost[n] <= 1'b1;
         end
+        if (law_plan) begin
+          sid_prm_mode_t active;
+          sid_prm_mode_t shadow;
+          active = sid_prm_mode_t'(cfg.prm[n][PRM_MODE]);
+          shadow = sid_prm_mode_t'(cfg.prm_shadow[n][PRM_MODE]);
+          if (!events.apply_next[n] && apply_at[n] < 0 && $urandom_range(commit_rate - 1) == 0) begin
+            shadow = active;
+            unique case ($urandom_range(3))
+              0: shadow.law = LAW_PI;
+              1: shadow.law = LAW_HYST_LIM;
+              default: shadow.law = active.law == LAW_DEADBEAT ? LAW_HYST_VAR : LAW_DEADBEAT;
+            endcase
+            cfg.prm_shadow[n][PRM_MODE] = sid_word_t'(shadow);
+            apply_at[n] = cycle + random_range(0, 3 * m_period[n]);
+          end
+          if (apply_at[n] >= 0 && cycle >= apply_at[n]) begin
+            events.apply_next[n] <= 1'b1;
+            apply_at[n] = -1;
+          end else if (early_rate > 0 && events.apply_next[n] && pick_at[n] < 0 &&
+                       marked_in_flight(n) && $urandom_range(early_rate - 1) == 0) begin
+            // an apply without a job (a trip, say) before the marked event's pick
+            cfg.prm[n][PRM_MODE] = sid_word_t'(shadow);
+            cfg.apply[n] <= 1'b1;
+            events.apply_next[n] <= 1'b0;
+            cov_early_apply++;
+          end
+
+          // the set is applied some cycles after the marked event, when its slot is picked,
+          // unless a host reset drops the commit first
+          if (pick_at[n] >= 0 && cycle >= pick_at[n]) begin
+            events.apply_next[n] <= 1'b0;
+            if (pick_drop[n]) begin
+              cov_host_drop++;
+            end else begin
+              cfg.prm[n][PRM_MODE] = sid_word_t'(shadow);
+              cfg.apply[n] <= 1'b1;
+              // a change back to hysteresis before the next event
+              if (quick_return && shadow.law inside {LAW_PI, LAW_DEADBEAT}) begin
+                shadow.law = LAW_HYST_VAR;
+                cfg.prm_shadow[n][PRM_MODE] = sid_word_t'(shadow);
+                apply_at[n] = cycle + 2;
+              end
+            end
+            pick_at[n] = -1;
+          end
+          if (events.job_event[n]) begin
+            bit applied;
+            applied = events.job_apply[n] && events.apply_next[n] && pick_at[n] < 0;
+            if (applied) begin
+              pick_at[n] = cycle + random_range(1, 15);
+              pick_drop[n] = drop_rate > 0 && $urandom_range(drop_rate - 1) == 0;
+              applied = !pick_drop[n];
+            end
+            if (vref_due[n] < 0) vref_law[n] = applied ? shadow.law : active.law;
+          end
+        end
         if (events.job_event[n] && vref_due[n] < 0 && $urandom_range(99) >= skip_percent) begin
           vref_due[n] = cycle + random_range(lat_min, lat_max);
         end
         if (vref_due[n] >= 0 && cycle >= vref_due[n] && cycle - last_vref[n] >= 3) begin
           vref.valid[n] <= 1'b1;
-          vref.law[n] <= hyst_law ? LAW_HYST_VAR : (($urandom_range(
-              1
-          ) == 0) ? LAW_PI : LAW_DEADBEAT);
+          if (law_plan) begin
+            vref.law[n] <= vref_law[n];
+          end else begin
+            vref.law[n] <= hyst_law ? LAW_HYST_VAR : (($urandom_range(1) == 0) ? LAW_PI :
+                LAW_DEADBEAT);
+          end
           if (fixed_ref) begin
             vref.v_alpha[n] <= sid_q15_t'(fixed_alpha + random_range(-fixed_jitter, fixed_jitter));
             vref.v_beta[n]  <= '0;
@@ -881,6 +1176,12 @@ module tb_pwm;
     end
   end
 
+  // an event whose carrier point saw the set ready waits for its delay
+  function automatic bit marked_in_flight(input int n);
+    foreach (m_due[n][i]) if (m_due[n][i].apply) return 1;
+    return 0;
+  endfunction
+
   function automatic bit in_flight(input int n);
     return cycle - last_vref[n] < LATENCY + 3;
   endfunction
@@ -900,12 +1201,17 @@ module tb_pwm;
   task automatic set_mode(input int n, input sid_sample_mode_e sample_mode,
                           input sid_load_mode_e load_mode, input bit async_enable);
     sid_prm_mode_t mode;
+    sid_prm_mode_t pending;
     mode = '0;
     mode.law = hyst_law ? LAW_HYST_VAR : LAW_PI;
     mode.sample_mode = sample_mode;
     mode.load_mode = load_mode;
     mode.async_enable = async_enable;
     cfg.prm[n][PRM_MODE] = sid_word_t'(mode);
+    // a commit still pending changes only the law
+    pending = sid_prm_mode_t'(cfg.prm_shadow[n][PRM_MODE]);
+    mode.law = pending.law;
+    cfg.prm_shadow[n][PRM_MODE] = sid_word_t'(mode);
   endtask
 
   task automatic set_axis(input int n, input int period, input int dead_high, input int dead_low,
@@ -1090,6 +1396,26 @@ module tb_pwm;
     cov_period_wait = 0;
     cov_hold = 0;
     cov_release = 0;
+    cov_changeover = 0;
+    cov_guard = 0;
+    cov_late_take = 0;
+    cov_resume = 0;
+    cov_dropped = 0;
+    cov_drop_end = 0;
+    cov_start_take = 0;
+    cov_host_drop = 0;
+    cov_changeover_ontime = 0;
+    law_plan = 0;
+    quick_return = 0;
+    drop_rate = 0;
+    early_rate = 0;
+    cov_early_apply = 0;
+    cov_early_marked = 0;
+    law_pulse_check = 0;
+    law_pulses = 0;
+    ontime_watch = 0;
+    commit_rate = 1000;
+    events.apply_next = '0;
     checks = 0;
     pulse_checks = 0;
     report_limit = 20;
@@ -1116,6 +1442,13 @@ module tb_pwm;
     for (int n = 0; n < NUM_AXES; n++) begin
       cfg.cfg[n] = '0;
       cfg.prm[n] = '0;
+      cfg.prm_shadow[n] = '0;
+      law_last[n] = '0;
+      covered[n] = 0;
+      judge[n] = 0;
+      since_event[n] = -1;
+      law_changeover[n] = 0;
+      law_mode_ok[n] = 0;
       comp.current_pos[n] = '0;
       comp.current_neg[n] = '0;
       sw.state[n] = '0;
@@ -1346,6 +1679,70 @@ module tb_pwm;
     set_gate(3, 1);
     run_random(2000);
 
+    // law changes from and to hysteresis, applied as the scheduler applies them
+    $display("cycle %0d: changeover from hysteresis", cycle);
+    pulse_check = 0;
+    hyst_law = 1;
+    law_plan = 1;
+    law_pulse_check = 1;
+    ontime_watch = 1;
+    commit_rate = 1200;
+    all_axes(300, 6, 9, 40, 0, SMP_ZERO, LOAD_ZERO, 0);
+    drop_rate = 4;
+    run_random(60000);
+    drop_rate = 0;
+    all_axes(300, 12, 4, 90, 0, SMP_BOTH, LOAD_BOTH, 0);
+    run_random(40000);
+    lat_min = 20;
+    lat_max = 500;
+    all_axes(300, 6, 9, 40, 0, SMP_BOTH, LOAD_ZERO, 0);
+    run_random(40000);
+    lat_max = 250;
+    quick_return = 1;
+    run_random(30000);
+    quick_return = 0;
+    lat_max = 500;
+    all_axes(300, 6, 9, 60, 37, SMP_BOTH, LOAD_IMMEDIATE, 0);
+    early_rate = 40;
+    run_random(30000);
+    early_rate = 0;
+    lat_max = 120;
+    for (int n = 0; n < NUM_AXES; n++) cfg.prm[n][PRM_TIMER] = sid_word_t'(251 + 40 * n);
+    all_axes(300, 6, 9, 40, 0, SMP_QUAD, LOAD_BOTH, 1);
+    run_random(30000);
+    all_axes(300, 6, 9, 40, 0, SMP_ZERO, LOAD_ZERO, 0);
+    lock_rate = 3000;
+    for (int i = 0; i < 6; i++) begin
+      run_random(5000);
+      pulse_restart();
+    end
+    lock_rate = 0;
+    set_enable(1, 0);
+    run_random(1500);
+    set_enable(1, 1);
+    set_park(1);
+    run_random(1500);
+    set_park(0);
+    pulse_released(2);
+    set_gate(3, 0);
+    run_random(700);
+    set_gate(3, 1);
+    run_random(10000);
+    law_plan = 0;
+    law_pulse_check = 0;
+    ontime_watch = 0;
+    hyst_law = 0;
+    lat_min = 20;
+    lat_max = 120;
+    pause_bfm();
+    for (int n = 0; n < NUM_AXES; n++) begin
+      cfg.prm_shadow[n] = '0;
+      events.apply_next[n] = 1'b0;
+    end
+    all_axes(400, 8, 8, 10, 0, SMP_BOTH, LOAD_BOTH, 0);
+    run_random(4000);
+    pulse_check = 1;
+
     // reset in mid-period
     $display("cycle %0d: reset in mid-period", cycle);
     step(137);
@@ -1369,10 +1766,23 @@ module tb_pwm;
     $display("new periods waiting %0d cycles; holds %0d cycles, %0d releases; %0d dead-time gaps",
              cov_period_wait, cov_hold, cov_release, gap_checks);
     $display("%0d pulses within 8 cycles of the minimum", near_min_pulses);
+    $display("changeovers %0d, guarded cycles %0d, late takes %0d, resumes %0d", cov_changeover,
+             cov_guard, cov_late_take, cov_resume);
+    $display("commits dropped before the apply %0d (%0d seen pending), changeovers ended by a drop %0d",
+             cov_host_drop, cov_dropped, cov_drop_end);
+    $display("changeovers started with a hysteresis transfer in their first cycle %0d",
+             cov_start_take);
+    $display("applies without a job while a marked event was in flight or due %0d",
+             cov_early_marked);
+    $display("%0d changeover intervals judged, %0d pulses checked at law changes",
+             cov_changeover_ontime, law_pulses);
     if (cov_zero == 0 || cov_full == 0 || cov_suppress_high == 0 || cov_suppress_low == 0 ||
         cov_comp_pos == 0 || cov_comp_neg == 0 || cov_comp_none == 0 || cov_deferred == 0 ||
         cov_flip == 0 || cov_lost == 0 || cov_lost_transfer == 0 || cov_skipped == 0 ||
-        cov_period_wait == 0 || cov_hold == 0 || cov_release == 0 || near_min_pulses < 100) begin
+        cov_period_wait == 0 || cov_hold == 0 || cov_release == 0 || near_min_pulses < 100 ||
+        cov_changeover < 20 || cov_guard == 0 || cov_late_take == 0 || cov_resume == 0 ||
+        cov_drop_end == 0 || cov_early_marked == 0 ||
+        cov_changeover_ontime < 10 || law_pulses < 100) begin
       errors++;
       $display("a case of the test plan was not reached");
     end

@@ -192,10 +192,16 @@ module tb_sched;
 
   // stimulus driver, on the falling edge
   // A pair carries the tag of the latest event driven before this cycle, or the one before it.
+  // the modulator's mark of an event: apply_next before its carrier point, here the cycle before
+  // the event; some events are left unmarked, as when the set became ready after their point
+  logic [NUM_AXES-1:0] apply_prev;
+  int unmarked_percent = 0;
+
   always @(negedge clk) begin
     logic pair_sent;
     logic [EVENT_TAG_W-1:0] tag_latest[NUM_AXES];
     events.job_event = '0;
+    events.job_apply = '0;
     sample.valid = '0;
     angle.res_valid = 1'b0;
     events.compares_ready = '0;
@@ -220,6 +226,8 @@ module tb_sched;
         case (item.kind)
           STIM_EVENT: begin
             events.job_event[item.axis] = 1'b1;
+            events.job_apply[item.axis] = apply_prev[item.axis] &&
+                ($urandom_range(99) >= unmarked_percent);
             events.deadline[item.axis] = sid_time_t'(item.deadline);
             tb_tag_next[item.axis] = tb_tag_next[item.axis] + 1'b1;
           end
@@ -262,6 +270,7 @@ module tb_sched;
     trip.tripped = tb_tripped;
     pm.park_stop = tb_park_stop;
     pm.parked = tb_parked;
+    apply_prev = events.apply_next;
   end
 
   // host model: copies the shadow mode word in the cycle after apply
@@ -366,6 +375,11 @@ module tb_sched;
   logic prev_law_to_pi[NUM_AXES];
   logic prev_commit_pending[NUM_AXES];
   logic prev_free[NUM_AXES];
+  logic prev_armed[NUM_AXES];
+  logic m_armed[NUM_AXES];
+  logic armed_ready_prev[NUM_AXES];
+  logic armed_trigger_prev[NUM_AXES];
+  logic armed_flag_prev[NUM_AXES];
   logic prev_clear[NUM_AXES];
   logic prev_valid[NUM_AXES];
   logic prev_bank[NUM_AXES];
@@ -484,6 +498,11 @@ module tb_sched;
       prev_slot[n] = '{default: '0};
       m_bad[n] = 1'b1;
       prev_ready[n] = 1'b0;
+      prev_armed[n] = 1'b0;
+      m_armed[n] = 1'b0;
+      armed_ready_prev[n] = 1'b0;
+      armed_trigger_prev[n] = 1'b0;
+      armed_flag_prev[n] = 1'b0;
       provisional_refill[n] = 1'b0;
       late_prev_cycle[n] = 1'b0;
       m_init_request[n] = 1'b1;
@@ -711,6 +730,12 @@ module tb_sched;
       mode[n] = sid_prm_mode_t'(cfg.prm[n][PRM_MODE]);
     end
 
+    // an axis is armed by a marked event while its set is ready, until the apply
+    for (int n = 0; n < NUM_AXES; n++) begin
+      if (cfg.apply[n] || !armed_ready_prev[n]) m_armed[n] = 1'b0;
+      else if (armed_trigger_prev[n]) m_armed[n] = armed_flag_prev[n];
+    end
+
     // issue of the previous cycle's pick
     if (reserve_active && (cycle > reserve_issue_cycle)) begin
       reserve_active = 1'b0;
@@ -748,7 +773,7 @@ module tb_sched;
         end
         if (prev_free[n]) begin
           e_apply_free[n]++;
-        end else if (prev_ready[n]) begin
+        end else if (prev_ready[n] && prev_armed[n]) begin
           e_apply_job[n]++;
           reserve_active = 1'b1;
           reserve_axis = n;
@@ -805,7 +830,13 @@ module tb_sched;
       prev_law_to_pi[n] = (mode[n].law == LAW_PI) && (m_law_prev[n] != LAW_PI);
       prev_init_request[n] = m_init_request[n];
       prev_commit_pending[n] = cfg.commit_pending[n] && !cfg.apply[n] && !apply_history[0][n];
-      prev_free[n] = !cfg.axis_enable[n] || trip.tripped[n] || pm.parked || (m_miss_run[n] != 0);
+      prev_free[n] = !cfg.axis_enable[n] || trip.tripped[n] || pm.parked ||
+          (m_armed[n] && (m_miss_run[n] != 0));
+      prev_armed[n] = m_armed[n];
+      armed_ready_prev[n] = prev_commit_pending[n] && m_valid[n] &&
+          (m_prep_count[n] >= PREP_CHUNKS);
+      armed_trigger_prev[n] = events.job_event[n] && cfg.axis_enable[n] && !pm.parked;
+      armed_flag_prev[n] = events.job_apply[n];
       prev_prep_count[n] = m_prep_count[n];
       prev_retrigger[n] = 1'b0;
       prev_clear[n] = !cfg.axis_enable[n] || pm.parked;
@@ -1579,6 +1610,7 @@ module tb_sched;
       dp_len_control = $urandom_range(140, 20);
       dp_write_delay = $urandom_range(40, 2);
       if ($urandom_range(30) == 0) commit(axis, sid_law_e'($urandom_range(3)));
+      unmarked_percent = (step % 200 < 100) ? 0 : 30;
       full_event(axis, at, $urandom_range(600, 100), $urandom_range(25, 3), $urandom_range(60, 2),
                  settled, 4'h0, last);
       if ($urandom_range(8) == 0) begin
