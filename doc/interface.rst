@@ -1430,7 +1430,8 @@ Ports
      - datapath enable, park stop and parked state; drives ``dp_request``
    * - ``events``
      - ``sid_event_if.sched``
-     - ``job_event``, ``deadline`` and ``compares_ready`` per axis
+     - ``job_event``, ``job_apply``, ``deadline`` and ``compares_ready`` per axis; drives
+       ``apply_next``
    * - ``sample``
      - ``sid_sample_if.sched``
      - filter samples with settled and fault flags
@@ -1615,20 +1616,29 @@ re-preparations (below) go first, and then the lowest axis number.
 
 Once the chunks have all been issued, the set is applied by a one-cycle pulse on ``cfg.apply[n]``, in
 a cycle after one in which ``job.busy`` and ``job.issue`` were low, so no chunk or job is running when
-the active set changes. With the apply pulse in cycle t, the active-bank bit takes its new value in
-cycle t+2 together with the host's copy of the shadow set, so law, gains and derived coefficients
-change at the same clock edge:
+the active set changes. ``events.apply_next[n]`` is high while a set is ready to be applied: its
+commit is pending and not yet applied, every chunk has been issued and the coefficients of the axis
+are valid. The modulator samples it before each carrier point and returns it with the job event as
+``events.job_apply[n]`` (see Modulator, Events). A trigger with ``job_apply[n]`` high arms the axis,
+and the arming ends with the apply, with a later trigger with ``job_apply[n]`` low, or when the set is
+no longer ready (a host reset drops the commit). With the apply pulse in cycle t, the active-bank bit
+takes its new value in cycle t+2 together with the host's copy of the shadow set, so law, gains and
+derived coefficients change at the same clock edge:
 
-* With a job. When slot n is picked and none of the reasons below holds, the scheduler pulses apply
-  instead of issuing. The host copies the shadow set in the following cycle, so the active set is new
+* With a job. When slot n is picked, the axis is armed and none of the reasons below holds, the
+  scheduler pulses apply instead of issuing. A slot of an axis that is not armed is issued with the
+  active set. The host copies the shadow set in the following cycle, so the active set is new
   two cycles after the apply pulse. With apply in cycle t, no job is picked in cycles t and t+1, and in
   cycle t+2 only slot n may be picked, so the job of axis n is issued in cycle t+3 and is the first job
   computed with the new set, its ``law`` included. The reservation holds until that issue. If slot n is
   no longer ready in cycle t+2 (a refill), the reservation ends without a pick in that cycle, and the
   next job of axis n uses the new set.
-* Without a job. When the axis is disabled, ``trip.tripped[n]`` is high, the block is parked, or the
-  current run of events without an issued job is not zero, apply pulses in the cycle after the
-  condition is seen. No slot is picked in the cycle of apply and the cycle after.
+* Without a job. When the axis is disabled, ``trip.tripped[n]`` is high or the block is parked, or
+  when the axis is armed and the current run of events without an issued job is not zero, apply
+  pulses in the cycle after the condition is seen. An armed slot that is skipped therefore gives the
+  apply before the next job event, and one that is refilled gives it just after the refill, whose
+  event is marked too. The law of a job thus changes after its carrier point only while the gates
+  are off or held by protection. No slot is picked in the cycle of apply and the cycle after.
 
 ``cfg.commit_pending[n]`` is ignored in the cycle of apply and the cycle after, while the host clears it.
 A commit that is dropped while it is prepared (a host reset) ends its sequence, and the next commit
@@ -1647,12 +1657,13 @@ time is prepared after the re-preparation of its axis.
 Integrator flags
 ----------------
 
-``job.hold`` is ``trip.override[n]``. ``job.init`` is set on a control job without hold when the axis has
-an init request, or when the job's law is ``LAW_PI`` and the law of the active set in the previous cycle
-was not (a law change to PI by apply). An init request is raised by ``trip.released[n]``, by a rising
-``cfg.axis_enable[n]``, by the fall of ``pm.parked`` and in every cycle of ``trip.override[n]``. It is
-cleared by the issue of a control job of the axis without hold. Jobs with hold therefore carry no init,
-and the first job after the override ends carries it.
+``job.hold`` is ``trip.override[n]``. ``job.init`` is set on a control job without hold when the axis
+has an init request, or when the job's law is ``LAW_PI`` and the law of the active set in the previous
+cycle was not (a law change to PI by apply). An init request is raised by ``trip.released[n]``, by a
+rising ``cfg.axis_enable[n]``, by the fall of ``pm.parked``, in every cycle of ``trip.override[n]``,
+and in the cycle in which the active law changes to ``LAW_PI``, so the first PI job after an apply
+without a job carries init too. It is cleared by the issue of a control job of the axis without hold.
+Jobs with hold therefore carry no init, and the first job after the override ends carries it.
 
 ``job.restart`` marks the first job after an outage, in which the gates were off: it is set on a job
 with ``init`` when the axis has a restart request. A restart request is raised by the same causes as an
@@ -2726,8 +2737,10 @@ the next arming starts as after reset. A path that is not armed evaluates nothin
 
 After a change from a hysteresis law to PI or deadbeat, the path therefore keeps switching with its
 last reference until the modulator takes the first compares of the new law, and stops in the cycle
-after. After a change to a hysteresis law it starts with the first reference of the new law, and the
-modulator takes its states from the load point of that reference (see the Modulator section).
+after. The modulator does not use these states in its changeover before those compares (see Modulator,
+Changeover from hysteresis). After a change to a hysteresis law it starts with the first reference of
+the new law, and the modulator takes its states from the load point of that reference (see the
+Modulator section).
 
 The form in use is taken from the active law in every cycle in which it is LAW_HYST_VAR or
 LAW_HYST_LIM, and held otherwise. It resets to the variable form. Because the active set changes only
@@ -2901,11 +2914,12 @@ Ports
      - core reset, synchronous, active low
    * - ``cfg``
      - ``sid_cfg_if.pwm``
-     - ``restart``, ``axis_enable``, ``evt_lock_lost``, active set ``prm``, CFG words 16 to 23; drives
-       STATUS words 40 to 47
+     - ``restart``, ``axis_enable``, ``evt_lock_lost``, active set ``prm``, PRM_MODE of the shadow set
+       ``prm_shadow``, ``apply``, CFG words 16 to 23; drives STATUS words 40 to 47
    * - ``events``
      - ``sid_event_if.pwm``
-     - drives ``sample_event``, ``job_event``, ``deadline``, ``load_point``, ``compares_ready``
+     - ``apply_next`` from the scheduler; drives ``sample_event``, ``job_event``, ``job_apply``,
+       ``deadline``, ``load_point``, ``compares_ready``
    * - ``vref``
      - ``sid_vref_if.pwm``
      - ``valid``, ``law``, ``v_alpha``, ``v_beta`` from the datapath
@@ -3094,10 +3108,21 @@ The law latched with the compares takes effect at the transfer: LAW_HYST_VAR and
 the hysteresis switching states, LAW_PI and LAW_DEADBEAT the compares. A change from a compare law to
 hysteresis therefore takes effect at the load point of the first reference written under the hysteresis
 law (the datapath writes it with ``vref.valid``, and its compares are computed and transferred like any
-other), and a change back at the load point of the first compares computed under the new law. While
-hysteresis is in use every target is taken at once. At the transfer that ends hysteresis every phase
-takes its target at once and holds its switching state as after a restart (see Carrier), and a phase
-whose compare is 0 or at least P but whose state differs is released at the next vertex.
+other). While hysteresis is in use every target is taken at once. A change from hysteresis to a
+compare law starts with a changeover at the carrier point of the first job of the new law, and the
+first compares of the new law end it (see Changeover from hysteresis). A change between PI and
+deadbeat needs no changeover, because the compares of the last job of the old law carry the voltage U
+that the first job of the new law starts from.
+
+At the transfer that starts hysteresis, a phase keeps its switching state until the gate request of
+that state is off or has been on for MIN_PULSE cycles (the value latched with that transfer), and the
+rule stays in force for the phase until it makes an edge that the rule did not delay, so the last
+pulse of the compares is not cut by the switching states.
+
+When hysteresis ends without a changeover (the cases are given in Changeover from hysteresis), every
+phase takes its target at once at the transfer and holds its switching state as after a restart (see
+Carrier), and a phase whose compare is 0 or at least P but whose state differs is released at the next
+vertex.
 
 Gate enable
 -----------
@@ -3174,6 +3199,12 @@ load it is the interval from the event's carrier point to the next carrier point
 2P for SMP_ZERO and SMP_PERIOD, P for SMP_BOTH, and for SMP_QUAD floor(P/2) from the zero vertex and the
 falling midpoint, P - floor(P/2) from the rising midpoint and the period vertex.
 
+``event.job_apply[AXIS]`` is valid in every ``job_event`` cycle. It is the value of
+``event.apply_next[AXIS]`` (see Preparation, banks and apply) in the cycle before the carrier point of
+the event, or in asynchronous mode in the cycle before the job event. The scheduler applies a committed
+set with a job only for a job event with ``job_apply`` high, so the modulator knows at the carrier point
+which job is the first of a new set.
+
 Events run whether the axis is enabled or not.
 
 Hysteresis law and on-time measurement
@@ -3190,6 +3221,91 @@ In every law, each phase counts the cycles in which its switching state is high.
 hold until the next event, and ``sw.ontime_valid[AXIS]`` is high in the following cycle. A count covers
 the cycles from one sample event up to the cycle before the next. The axis clock must run for the count to
 advance.
+
+Changeover from hysteresis
+--------------------------
+
+The first job of PI or deadbeat after hysteresis starts from U, the last applied voltage of the axis.
+The last hysteresis-reference job writes U as its hold voltage and sends the same voltage on ``vref``
+as ``v_alpha`` and ``v_beta`` (see Hysteresis reference). The reference stage turns it into compares
+like any voltage, and hysteresis takes them as its compares in use without applying them. The deadbeat
+prediction assumes that U is applied from the carrier point that the job's samples represent to the
+next, and the first PI job (a preload job) outputs U. The modulator therefore applies these compares
+over that interval in place of the hysteresis states.
+
+In the cycle before each carrier point of the sample mode that gives an event, the modulator takes the
+law of that event's job: PRM_MODE.law of the shadow set (``cfg.prm_shadow``) when
+``event.apply_next[AXIS]`` is high, and PRM_MODE.law of the active set otherwise. A changeover starts at
+the end of the carrier-point cycle p when that law is LAW_PI or LAW_DEADBEAT and, in cycle p,
+``running`` is high and is not being cleared and the law latched with the last transfer is LAW_HYST_VAR
+or LAW_HYST_LIM. In asynchronous mode the job event takes the place of the carrier point. A changeover
+under way is not started again.
+
+Let t be the load-point cycle of the transfer that ends the changeover. The changeover covers cycles
+p + 1 to t - 1, and is empty when compares of a compare law are transferred into cycle p + 1
+(hysteresis then ends without a changeover). In these cycles every phase is switched by the carrier
+against its compare in use, with the rules of Compares and gate requests and of Carrier for a
+restart, and ``sw.state`` is not used. A transfer in the changeover is handled as follows:
+
+* Compares of LAW_PI or LAW_DEADBEAT end it. They become targets and are taken by the rules of Load
+  points, as between two transfers of a compare law, without the hold after a restart.
+* Compares of a hysteresis law whose ``vref.valid`` came before any reference of a compare law since
+  cycle p + 1 (a late hysteresis-reference job) become targets, are taken by the rules of Load points,
+  and the changeover goes on.
+* Compares of a hysteresis law written after a reference of a compare law since cycle p + 1 (a change
+  back to hysteresis whose reference replaced the first compares of the compare law) end it, and the
+  switching states are ``sw.state`` again from cycle t.
+
+A phase ends a switching state in the changeover only when the gate request of that state is off or
+has been on for at least MIN_PULSE cycles, MIN_PULSE being the value latched with the last transfer.
+Until then it keeps the state and takes no target. After the changeover the rule stays in force for a
+phase until it makes an edge that the rule did not delay, so a pulse that started late is not cut by
+the compares that end the changeover. The last pulse of hysteresis is therefore at least MIN_PULSE
+wide at the gate, whatever dead time it started with and however short the changeover, and so is
+every pulse that the rule delayed. A request that is still off ends with no pulse.
+
+``running`` being cleared (disable, park, a domain enable low, a trip release or a loss of lock) ends
+the changeover and the rule above, and so does a core reset. A changeover started for the shadow set
+ends at the end of the cycle in which that set is dropped before its apply (``event.apply_next[AXIS]``
+falls while ``cfg.apply[AXIS]`` is low, as after a host reset), because the job of its carrier point
+then runs under the hysteresis law. The rule above stays in force. The compares that set ``running``
+again start the phases as in Gate enable, under the law they carry. A trip in the changeover leaves it
+running while protection holds the gates. ``sw.hyst_active`` keeps its meaning (the law of the last
+transfer), so the hysteresis path runs in the changeover with its last reference, unused, and stops
+after the transfer that ends hysteresis (see Arming and inactive states). The on-time counts follow
+the switching states as in every law.
+
+Hysteresis ends without a changeover when ``running`` was low at the carrier point, and when the law
+of the job changes after its carrier point, which the scheduler allows only while ``running`` is low
+or the axis is tripped (see Preparation, banks and apply).
+
+In a sample and load mode pair in which the compares of every job load at the carrier point after its
+own (SMP_ZERO with LOAD_ZERO, SMP_PERIOD with LOAD_PERIOD, SMP_BOTH with LOAD_BOTH), with the same
+sample mode, load mode, async_enable and PRM_PERIOD in the hysteresis set and the new set, with the job
+event and every job inside one sample interval, and with the compares of the last hysteresis-reference
+job ready before p (its write point is ``vref.valid``, ten cycles ahead of its compares, see Overruns),
+the changeover covers the interval that the first job predicts over from cycle p + 1 with the compares
+of that reference. The applied voltage then differs from U only as follows:
+
+* The compares come from the reference stage, with its rounding, dead-time compensation and minimum
+  pulse, as for a voltage of a compare law.
+* U is V times the hold voltage as a fraction of the DC link at that job, while the compares hold the
+  fraction at the present DC-link voltage. They agree while V holds.
+* The first edge of a phase is delayed by less than its dead time plus MIN_PULSE (above), and each later
+  edge by no more than the one before, so the on-time of each phase over the interval differs from that
+  of its compare by less than its dead time plus MIN_PULSE. The mean phase voltage over the interval
+  can therefore differ by up to that many cycles of V divided by the cycles of the interval.
+* Cycle p carries the hysteresis state.
+
+The slope of the currents changes at p, from that of the hysteresis switching to that of the held
+voltage. With EVENT_DELAY at the group delay of the sample filter, p is the centre of the first job's
+filter window, so its sample is offset by the slope change times the window's half moment (0.1 of
+the change per sample interval with OSR 50, divider 20 and P 1000). The deadbeat law does not model
+the filter, so this offset appears at the second sample after the change, as the slope change of
+every deadbeat step appears at the third sample after the step.
+
+In the other pairs, and in asynchronous mode, the first compares load inside the predicted interval or
+the compares in use at p are older than U, as for every job of a compare law there.
 
 Configuration
 -------------

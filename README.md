@@ -33,7 +33,9 @@ overrides every gate without passing through a gated clock. The block is written
   previous job and the deadbeat voltage from R, Ld, Lq, flux linkage and Ts, with the cross-coupling
   and back-EMF terms formed at 32 bits. Hysteresis reference:
   measured currents for status and capture, the current references rotated into alpha and beta for
-  the fast path, and the voltage applied in the last interval from the measured on-times. Preparation:
+  the fast path, the voltage applied in the last interval from the measured on-times for status and
+  capture, and the hold voltage, the machine's steady voltage at the measured currents, limited and
+  turned like a PI voltage, which a change to PI or deadbeat starts from. Preparation:
   the coefficients that need a division, by Newton-Raphson iterations, in chunks of 16 cycles between
   jobs, into a second coefficient bank that applies atomically with the rest of a committed set.
 - Law changes among PI, deadbeat and hysteresis at the loop boundary, PI preloaded from the last
@@ -97,7 +99,7 @@ mutants beside the test list (with coverage data), and then the coverage report.
 | iq step with a matched plant, deadbeat | within 2% in two samples | 0.84% of the step two samples after it | `make test` (top_deadbeat_step) |
 | dq currents and voltages against double precision, 10,000 random deadbeat jobs (4,384 on the voltage circle, 1,747 with a cross-coupling voltage at or above the DC link) | within 2 LSB | largest error id 0.50, iq 0.50, vd 1.16, vq 1.14 LSB; 0.50, 0.50, 0.88 and 0.89 LSB in the field-weakening jobs | `make test` (dp_deadbeat) |
 | the same, 10,000 random PI jobs (3,684 on the voltage circle) | within 2 LSB | largest error 1.34 LSB | `make test` (dp) |
-| the same, 10,000 random hysteresis-reference jobs | within 2 LSB | largest error id 0.50, iq 0.50, applied vd 0.58, vq 0.58, references v_alpha 0.56, v_beta 0.55 LSB | `make test` (dp_hyst_ref) |
+| the same, 10,000 random hysteresis-reference jobs | within 2 LSB | largest error id 0.50, iq 0.50, measured vd 0.63, vq 0.59, hold voltage v_alpha 0.79, v_beta 0.76 LSB, the worst of both simulators, with the hold on the circle in 1,021 (simulator) and 1,197 (Verilator) of the jobs | `make test` (dp_hyst_ref) |
 | deadbeat program, job issue to voltage out and enable per job | 100 and 110 cycles (planning budgets) | 102 and 112 cycles, past the budgets and within the latency and enable targets above | `make test` (dp_deadbeat) |
 | preparation program | chunks of at most 16 cycles | 8 chunks of 16 cycles | `make test` (dp_prepare) |
 | comparator-filter output over threshold to all gates of the axis safe (all-off) | at most 10 cycles | 2 cycles, proved from every state | `make formal` (formal-prot-gates) |
@@ -119,15 +121,16 @@ mutants beside the test list (with coverage data), and then the coverage report.
 
 Features not built yet:
 
-- The change from hysteresis to deadbeat is not bumpless. The modulator keeps the hysteresis switching
-  until the first deadbeat compares load, while the first prediction assumes the voltage measured
-  over the last interval, so iq leaves its course for several samples. `top_hyst_to_deadbeat` checks
-  that iq is within 2% of its reference from the third sample after the change and within 2% of the
-  band between the pre-change current and the reference on the way, and fails: iq reads 0.1637, 0.2618, 0.0458, 0.0803 and 0.2354 at the carrier points from the first deadbeat sample of a 0.25 step, 0.118 below the band on the way.
-  A modulator that applies the measured voltage from the carrier point of the change was reviewed
-  (`doc/design_review.rst`, L1 to L6) and built, but it still overshot (0.2805 on the way to a 0.25
-  reference) and cut one pulse to 76 cycles against a MIN_PULSE of 90 in its unit test, so it is not
-  in this release.
+- The change from hysteresis to deadbeat is bumpless in its voltage but not within the 2% that
+  `top_hyst_to_deadbeat` asks. From the carrier point of the change the modulator applies the hold
+  voltage of the last hysteresis-reference job, which is the voltage the first deadbeat job predicts
+  with, so iq holds over the changeover interval (0.1415, then 0.1404). The hysteresis slope ends at
+  that carrier point, in the middle of the first deadbeat sample's sinc3 window, so the sample reads
+  iq 0.1193 and the deadbeat law, which does not model the filter, carries the offset on: iq reads
+  0.1415, 0.1404, 0.2711, 0.2395, 0.2642, 0.2450 from the first deadbeat sample of a 0.25 step, 0.0211
+  above the band on the way and 0.0142 off the reference from the third sample (limits 0.005). Every
+  deadbeat step shows the same filter offset at its third sample (`top_deadbeat_step`: 0.1489, 0.1355,
+  0.1639 for a 0.15 step). Meeting the 2% would need a filter term in the deadbeat prediction.
 - The load points, the modulator's running flag and the on-time valid strobe stay on their interfaces
   with lint waivers, although no unit reads them: testbench monitors and the datapath's testbench
   still use them. The live angle is removed.
