@@ -1996,21 +1996,23 @@ with ``job.chunk`` of PREP_CHUNKS or more writes nothing and completes like a ch
 Job flags
 ---------
 
-The state of an axis consists of the integrators I_d, I_q and the last applied voltage U_d, U_q, in
-per unit. ``job.restart``, ``job.init`` and ``job.hold`` of a control job act on it as follows.
+The state of an axis consists of the integrators I_d, I_q, the last applied voltage U_d, U_q and the
+voltage applied before it, P_d, P_q, all in per unit. Reset sets every state of every axis to zero.
+``job.restart``, ``job.init`` and ``job.hold`` of a control job act on it as follows.
 
-* ``restart``: I and U of the axis are set to zero before the program reads them, in every law. The job
+* ``restart``: I, U and P of the axis are set to zero before the program reads them, in every law. The job
   is then computed as a job from rest. A restart job of the PI law is not a preload job, even with
   ``init`` set, so its output is the proportional and feedforward part with zero integrators.
 * ``init`` without ``restart``: under the PI law the job is a preload job (PI step 8). The deadbeat and
   hysteresis-reference programs ignore it, because they use U as it is.
 * ``hold``: under the PI law the job is a preload job that leaves the integrators at the preload. In
-  every law a hold job leaves U unchanged and gives no ``vref.valid``, while its record and STATUS
-  update are made.
+  every law a hold job leaves U and P unchanged and gives no ``vref.valid``, while its record and
+  STATUS update are made.
 
 A law change therefore needs no work in the datapath beyond the flags. The PI and deadbeat programs
-write the limited voltage to U, and the hysteresis-reference program writes its hold voltage (see
-Hysteresis reference), which the modulator applies in the changeover to a compare law. A change to PI
+write the U they read to P and the limited voltage to U. The hysteresis-reference program writes the
+measured voltage to P and its hold voltage to U (see Hysteresis reference), which the modulator
+applies in the changeover to a compare law. A change to PI
 (with ``init``) therefore starts from the voltage that is applied when its first output loads, and a
 change to deadbeat predicts with it.
 
@@ -2038,8 +2040,9 @@ by 2^15.
      - carrier period P in cycles (preparation)
    * - 3
      - ``PRM_VLIMIT``
-     - [15:0] Q1.15
-     - radius L of the voltage circle, fraction of the DC-link voltage, 0 < L < 1
+     - [15:0] Q1.15, [31:16] unsigned
+     - [15:0] radius L of the voltage circle, fraction of the DC-link voltage, 0 < L < 1; [31:16]
+       filter share s of the deadbeat law, s = field / 65536
    * - 4 to 7
      - ``PRM_GAIN0`` + c
      - coefficient
@@ -2233,7 +2236,8 @@ job. A job with ``job.restart`` set first clears I and U of the axis (see Job fl
 13. Integrators, by back-calculation: I_d = I_d + Ki_d e_d + Kb (v'_d - v_d) and
     I_q = I_q + Ki_q e_q + Kb (v'_q - v_q). A hold job skips this step, so its integrators keep the
     preload of step 8.
-14. Last voltage: U_d = v'_d, U_q = v'_q, except in a hold job, which leaves U unchanged.
+14. Last voltage: P_d = U_d and P_q = U_q with the U read by the job, then U_d = v'_d, U_q = v'_q,
+    except in a hold job, which leaves U and P unchanged.
 
 The integrators and voltages are values in per unit; the limit and the outputs are fractions of the
 DC-link voltage. The preload makes the first output of an init job equal the last applied voltage
@@ -2267,28 +2271,61 @@ that (the predictive controller of the current-controllers review, recast for a 
 with one-step delay compensation). With the job's inputs and the state of the axis as in the PI law,
 and R, Ld, Lq, psi, Ts and W from the active set, it computes:
 
-1. Channels, DC-link guard, Clarke and Park: PI steps 1 to 4, giving V, i_d and i_q.
+1. Channels, DC-link guard, Clarke and Park: PI steps 1 to 4, giving V and the sampled currents
+   i_sd and i_sq.
 2. Speed: w = W x omega. ``ff_enable`` is ignored.
-3. Prediction, with U the last applied voltage of the axis (zero after ``restart``):
+3. Sample correction, with U the last applied voltage of the axis, P the voltage applied before it
+   (both zero after ``restart``) and s the filter share of ``PRM_VLIMIT``:
+
+   i_d = i_sd - s (Ts / Ld) (U_d - P_d)
+
+   i_q = i_sq - s (Ts / Lq) (U_q - P_q)
+
+4. Prediction:
 
    i_d1 = i_d + (Ts / Ld) (U_d - R i_d + w Lq i_q)
 
    i_q1 = i_q + (Ts / Lq) (U_q - R i_q - w Ld i_d - w psi)
 
-4. Voltage:
+5. Voltage:
 
    v_d = R i_d1 - w Lq i_q1 + (Ld / Ts) (id_ref - i_d1)
 
    v_q = R i_q1 + w Ld i_d1 + w psi + (Lq / Ts) (iq_ref - i_q1)
 
-5. Normalization, circular limit and inverse Park: PI steps 10 to 12, giving k, m'_d, m'_q, v_alpha and
+6. Normalization, circular limit and inverse Park: PI steps 10 to 12, giving k, m'_d, m'_q, v_alpha and
    v_beta.
-6. Last voltage: U_d = v'_d, U_q = v'_q, except in a hold job, which leaves U unchanged.
+7. Last voltage: P_d = U_d and P_q = U_q with the U read by the job, then U_d = v'_d, U_q = v'_q,
+   except in a hold job, which leaves U and P unchanged.
 
 U is the limited voltage, so the prediction of the next job uses the voltage that is really applied
-when the circle limits. After a hysteresis-reference job, U is its hold voltage. Inside the circle,
-step 3 then gives i_d1 = i_d and i_q1 = i_q for the currents of that job. A model follows the steps in
-double precision with the parameter words' exact values. The program evaluates the same law in an equal form that uses the derived coefficients of the
+when the circle limits. After a hysteresis-reference job, U is its hold voltage and P the measured
+voltage. Inside the circle, step 4 then gives i_d1 = i_d and i_q1 = i_q for the
+currents of that job.
+
+Step 3 removes the error that the sample filter makes when the voltage changes. With the event delay
+E equal to the group delay of the filter, each sample is the filter's average over a window centred
+on its carrier point, and the new compares load at that point. The slope of each current changes
+there by (Ts / L) (U - P) per sample interval, because the resistive, cross-coupling and back-EMF
+parts of the slope are continuous. A slope change at the centre of the window moves the sample by the
+change times M, the half first moment of the filter's impulse response (the sum of h(t) |t| over the
+window, divided by two, with h normalized to a sum of one). The share is s = M / N, N the sample
+interval in cycles. For a sinc3 filter with oversampling ratio OSR and bit clock divider D, M is
+13 OSR D / 64 cycles, within 1/OSR^2 relative, so
+
+   s = 13 OSR D / (64 N)
+
+For the setup of the top-level testbench (OSR 50, divider 20, N = 2000), s is 0.1015625, field 6656. A field of 0
+turns the correction off. Another filter or event delay needs its own s, and a window that is not
+centred on the carrier point leaves an error that step 3 does not model. U and P are in the dq frames
+of their own jobs, and the rotation between those frames over one interval is neglected, so the
+correction is off by about s (Ts / L) w Ts |P| at speed, w Ts being the electrical angle of one
+interval.
+
+A model follows the steps in double precision with the parameter words' exact values. The program
+forms the correction from U - P at 32 bits, times word 0 or 1 of the job's bank (Ts / Ld, Ts / Lq)
+and then times s, each product rounded to 2^-26, and adds it to id_ref and iq_ref before the Park
+sums, so that id_ref - i_d and iq_ref - i_q stay exact at 32 bits. The program evaluates the same law in an equal form that uses the derived coefficients of the
 job's bank: the gains Ld / Ts and Lq / Ts multiply only id_ref - i_d and iq_ref - i_q, formed at 32 bits,
 and each gain is applied as the rounded word plus its remainder (words 2 to 5), so the prediction's
 rounding is not amplified by the gains. The cross-coupling is computed exactly. The program forms
@@ -2308,12 +2345,12 @@ every error in U returns in the next job's voltage with a gain close to one.
 
 i_d, i_q, vd and vq (m'_d and m'_q) and v_alpha and v_beta are within 2 LSB of Q1.15 of the model when
 the bank holds the prepared words of the active set, the parameters lie in the ranges of the
-preparation program, L V >= 1/8, the channel values, U, w and the products of step 3 stay inside
-(-32, 32) per unit, and v_d, v_q, every partial sum of step 4, the terms 2 w Ld i_d and 2 w Lq i_q and
+preparation program, L V >= 1/8, the channel values, U, P, U - P, w and the products of steps 3 and 4
+stay inside (-32, 32) per unit, and v_d, v_q, every partial sum of step 5, the terms 2 w Ld i_d and 2 w Lq i_q and
 the cross-coupling gains w Ld K and w Lq K stay inside (-256, 256). It holds over the whole speed
 range, field weakening at a low DC link included, whatever the cross-coupling voltages are against V.
 Outside these conditions results saturate or lose accuracy and are not held to the model. The bound
-is for one job from the same U. A model that keeps its own U over a run of jobs inside the circle adds the design's rounding of each job to the next, with a gain close to one, while a job on
+is for one job from the same U and P. A model that keeps its own U and P over a run of jobs inside the circle adds the design's rounding of each job to the next, with a gain close to one, while a job on
 the circle scales the difference by k and a restart clears it.
 
 Hysteresis reference
@@ -2347,7 +2384,8 @@ the program computes:
 9. Normalization, circular limit and inverse Park: PI steps 10 to 12 applied to v_d = u_d and
    v_q = u_q, giving k, the limited hold voltage u'_d = k u_d, u'_q = k u_q, and h_alpha and h_beta,
    its inverse Park with the ``PAIR_OUT`` pair as a fraction of V.
-10. Last voltage: U_d = u'_d, U_q = u'_q, except in a hold job, which leaves U unchanged.
+10. Last voltage: P_d = V m_d and P_q = V m_q, the measured voltage in per unit, and U_d = u'_d,
+    U_q = u'_q, except in a hold job, which leaves U and P unchanged.
 
 ``vref.valid[n]`` carries i_alpha_ref and i_beta_ref with ``vref.law[n]`` = ``job.law``, and
 ``vref.v_alpha[n]`` and ``vref.v_beta[n]`` carry h_alpha and h_beta. The modulator turns them into
@@ -2358,7 +2396,9 @@ The reported voltages vd and vq are m_d and m_q, the voltage measured under hyst
 is set when k < 1.
 
 Inside the circle, the hold voltage is the one under which the deadbeat prediction (Deadbeat law,
-step 3) keeps the currents at the i_d and i_q of the job. Over the changeover the currents move only
+step 4) keeps the currents at the i_d and i_q of the job. The first deadbeat job corrects its sample
+(Deadbeat law, step 3) by the change from the measured voltage, the slope before the changeover, to
+the hold. Over the changeover the currents move only
 as far as their change since the job alters the steady voltage, for example by (Ts / Ld) w Lq di_q in
 d at speed, di_q being the change of i_q since the job. The first deadbeat job predicts that movement
 with the same U. The measured voltage is not used for U, because during a current step it is
@@ -2376,7 +2416,8 @@ voltage as the PI program does its voltage (PI law, the paragraph after step 14)
 i_beta_ref are within 1 count of the model while K_h r_alpha and K_h r_beta stay inside the 18-bit
 range. i_d, i_q, vd, vq, v_alpha and v_beta are within 2 LSB of Q1.15 of the model for
 64 <= P and t_k <= N and L V >= 1/8, while w, w Ld, w Lq, w psi, each product of step 8 and the partial
-sums of u_d and u_q stay inside (-32, 32) per unit, and u_d^2 + u_q^2 below 512.
+sums of u_d and u_q stay inside (-32, 32) per unit, and u_d^2 + u_q^2 below 512. P is V m_d and V m_q
+from the unrounded m_d and m_q, within 2^-16 relative or 2^-24 absolute, whichever is larger.
 
 Outputs
 -------
@@ -2388,7 +2429,8 @@ in its section. ``vref.valid[n]`` pulses once per control job, except a
 hold job, which leaves all three unchanged. ``vref.i_alpha_ref[n]`` and ``vref.i_beta_ref[n]`` are
 written only by the hysteresis-reference program and keep their values under the other laws.
 
-The reported currents are i_d and i_q. The reported voltages vd and vq are m'_d and m'_q, the limited
+The reported currents are i_d and i_q, under the deadbeat law the corrected currents of its step 3.
+The reported voltages vd and vq are m'_d and m'_q, the limited
 voltage as a fraction of the guarded DC-link voltage V (after normalization and after the limit), or
 m_d and m_q under a hysteresis law. v_alpha and v_beta are the values sent on ``vref``.
 
