@@ -155,54 +155,66 @@ function automatic real sinc3_share(input int osr, input int divider, input int 
   return SINC3_HALF_MOMENT * real'(osr * divider) / real'(2 * period);
 endfunction
 
-// print the carrier-point currents from a step on, and check the deadbeat figure:
-// two samples after the step sample the current is within 2% of the step, and from
-// the tenth it stays within 2%
+// print the carrier-point currents from a step on, and check the deadbeat figure as a
+// user reads it: from the second sample after the step sample the current reaches the
+// step within 2% and stays there for the twelve samples printed
+localparam int DB_STEP_SAMPLES = 14;
+localparam int DB_STEP_REACH = 2;
+
 task automatic check_deadbeat_step(input int axis, input int step_index, input real d_from,
                                    input real q_from, input real d_to, input real q_to,
                                    input string label);
   real step;
   real error;
-  real worst_late;
+  real worst;
+  int worst_at;
+  int first_out;
   string line;
+  string errors;
   step = vector_error(d_from, q_from, d_to, q_to);
-  wait_vertices(axis, step_index + 14);
+  wait_vertices(axis, step_index + DB_STEP_SAMPLES);
   line = "";
-  worst_late = 0.0;
-  for (int k = 0; k < 14; k++) begin
+  errors = "";
+  worst = 0.0;
+  worst_at = DB_STEP_REACH;
+  first_out = -1;
+  for (int k = 0; k < DB_STEP_SAMPLES; k++) begin
     line = {
       line,
       $sformatf(
           " %.4f/%.4f", vertex_d[axis][step_index+k], vertex_q[axis][step_index+k])
     };
-    if (k >= 10) begin
-      error = vector_error(vertex_d[axis][step_index+k], vertex_q[axis][step_index+k], d_to,
-                           q_to);
-      if (error > worst_late) worst_late = error;
+    if (k < DB_STEP_REACH) continue;
+    error = vector_error(vertex_d[axis][step_index+k], vertex_q[axis][step_index+k], d_to, q_to);
+    errors = {errors, $sformatf(" %.2f", 100.0 * error / step)};
+    if (error > worst) begin
+      worst = error;
+      worst_at = k;
     end
+    if (error > DB_STEP_SHARE * step && first_out < 0) first_out = k;
   end
-  error = vector_error(vertex_d[axis][step_index+2], vertex_q[axis][step_index+2], d_to, q_to);
   note($sformatf("%s: axis %0d id/iq at carrier points from the step sample on:%s", label, axis,
                  line));
   note($sformatf(
-       "%s: axis %0d error two samples after the step %.2f%% of the step (limit %.0f%%), from the tenth at most %.2f%%",
+       "%s: axis %0d error in %% of the step from sample %0d on:%s (limit %.0f%%)",
        label,
        axis,
-       100.0 * error / step,
-       100.0 * DB_STEP_SHARE,
-       100.0 * worst_late / step
+       DB_STEP_REACH,
+       errors,
+       100.0 * DB_STEP_SHARE
        ));
-  check(error <= DB_STEP_SHARE * step, $sformatf(
-        "%s: axis %0d current %.4f %.4f two samples after the step to %.4f %.4f",
+  check(worst <= DB_STEP_SHARE * step, $sformatf(
+        "%s: axis %0d current leaves 2%% of the step at sample %0d, worst %.2f%% at sample %0d (%.4f %.4f, reference %.4f %.4f)",
         label,
         axis,
-        vertex_d[axis][step_index+2],
-        vertex_q[axis][step_index+2],
+        first_out,
+        100.0 * worst / step,
+        worst_at,
+        vertex_d[axis][step_index+worst_at],
+        vertex_q[axis][step_index+worst_at],
         d_to,
         q_to
         ));
-  check(worst_late <= DB_STEP_SHARE * step, $sformatf(
-        "%s: axis %0d current off by %.4f after ten samples", label, axis, worst_late));
 endtask
 
 // status words of the next job of an axis that finishes after a given count, read

@@ -516,6 +516,8 @@ task automatic hyst_check_continuity(input sid_law_e law, input longint since, i
     real beta;
     real error;
     real applied;
+    real distance;
+    int hold;
     job_event = -1;
     previous_event = -1;
     foreach (hyst_events[i]) begin
@@ -528,20 +530,29 @@ task automatic hyst_check_continuity(input sid_law_e law, input longint since, i
           "%s: no measured interval before the last hysteresis job", label));
     applied = $sqrt(alpha * alpha + beta * beta);
 
-    // the preload reproduces the applied voltage as limited by the circle
-    if (applied > limit) begin
-      alpha = alpha * limit / applied;
-      beta = beta * limit / applied;
+    // the changeover applies the hold voltage that the last hysteresis job sent, and the preload
+    // reproduces it; the voltage measured under hysteresis must differ from it, or the check could
+    // not tell the two rules apart
+    hold = -1;
+    for (int i = 0; i < first; i++) begin
+      if (hyst_vref_law[i] == LAW_HYST_VAR || hyst_vref_law[i] == LAW_HYST_LIM) hold = i;
     end
-    error = $sqrt((hyst_vref_alpha[first] - alpha) * (hyst_vref_alpha[first] - alpha)
-                  + (hyst_vref_beta[first] - beta) * (hyst_vref_beta[first] - beta));
+    check(hold >= 0, $sformatf("%s: no hysteresis reference before the first voltage", label));
+    if (hold < 0) return;
+    error = $sqrt((hyst_vref_alpha[first] - hyst_vref_alpha[hold]) *
+                  (hyst_vref_alpha[first] - hyst_vref_alpha[hold]) +
+                  (hyst_vref_beta[first] - hyst_vref_beta[hold]) *
+                  (hyst_vref_beta[first] - hyst_vref_beta[hold]));
+    distance = $sqrt((alpha - hyst_vref_alpha[hold]) * (alpha - hyst_vref_alpha[hold]) +
+                     (beta - hyst_vref_beta[hold]) * (beta - hyst_vref_beta[hold]));
     note($sformatf(
-         "%s: first voltage %.4f %.4f, applied under hysteresis %.4f %.4f (magnitude %.4f), difference %.4f",
-         label, hyst_vref_alpha[first], hyst_vref_beta[first], alpha, beta, applied, error));
-    check(applied > 0.05, $sformatf("%s: stimulus: applied voltage %.4f too small to tell",
-                                    label, applied));
+         "%s: first voltage %.4f %.4f, hold of the last hysteresis job %.4f %.4f, difference %.4f; measured under hysteresis %.4f %.4f (magnitude %.4f)",
+         label, hyst_vref_alpha[first], hyst_vref_beta[first], hyst_vref_alpha[hold],
+         hyst_vref_beta[hold], error, alpha, beta, applied));
+    check(distance > 0.05, $sformatf(
+          "%s: stimulus: measured voltage within %.4f of the hold, too close to tell", label, distance));
     check(error <= 0.02, $sformatf(
-          "%s: first voltage off the applied voltage by %.4f of the DC link", label, error));
+          "%s: first voltage off the hold voltage by %.4f of the DC link", label, error));
   end
 endtask
 
@@ -659,8 +670,14 @@ task automatic hyst_check_pi_settling(input sid_prm_words_t prm, input real limi
     volts = sid_ref_pkg::wide_value(words[5]);
     if (law == LAW_HYST_VAR || law == LAW_HYST_LIM) begin
       check(pi_jobs == 0, "hysteresis to PI: hysteresis job after the first PI job");
-      u_d = volts * from_q15(words[2][15:0]);
-      u_q = volts * from_q15(words[3][15:0]);
+      // hold voltage of the job: R i at standstill with W = 0, limited by the circle
+      u_d = sid_ref_pkg::coef_value(prm[PRM_R]) * i_d;
+      u_q = sid_ref_pkg::coef_value(prm[PRM_R]) * i_q;
+      size = $sqrt(u_d * u_d + u_q * u_q) / volts;
+      if (size > limit) begin
+        u_d = u_d * limit / size;
+        u_q = u_q * limit / size;
+      end
       have_u = 1'b1;
       continue;
     end
@@ -865,6 +882,9 @@ task automatic hyst_check_deadbeat_start(input axis_setup_t setup, input longint
   real expect_q[2];
   real seen_d;
   real seen_q;
+  real hold_d;
+  real hold_q;
+  int hold;
   bus_read(status_addr(0, ST_DP_FIRST + 7), count);
   first = -1;
   for (int tries = 0; tries < 6 && first < 0; tries++) begin
@@ -875,7 +895,9 @@ task automatic hyst_check_deadbeat_start(input axis_setup_t setup, input longint
   if (first < 0) return;
   job_event = -1;
   previous_event = -1;
+  hold = -1;
   foreach (hyst_vref_at[i]) begin
+    if (first == 1 && (hyst_vref_law[i] == LAW_HYST_VAR || hyst_vref_law[i] == LAW_HYST_LIM)) hold = i;
     if (hyst_vref_at[i] > since && hyst_vref_law[i] == LAW_DEADBEAT && first == 1) begin
       foreach (hyst_events[j]) begin
         if (hyst_events[j] < hyst_vref_at[i]) begin
@@ -888,9 +910,18 @@ task automatic hyst_check_deadbeat_start(input axis_setup_t setup, input longint
   end
   check(previous_event >= 0 && hyst_duty_at(previous_event, alpha, beta),
         "hysteresis to deadbeat: no measured interval before the first deadbeat job");
+  check(hold >= 0, "hysteresis to deadbeat: no hysteresis reference before the first deadbeat job");
+  if (hold < 0) return;
   theta = TWO_PI * g_axis[0].u_plant.electrical_angle();
   u_d = (alpha * $cos(theta) + beta * $sin(theta)) * g_axis[0].u_plant.vdc_source / VOLTAGE_BASE;
   u_q = (beta * $cos(theta) - alpha * $sin(theta)) * g_axis[0].u_plant.vdc_source / VOLTAGE_BASE;
+  hold_d = (hyst_vref_alpha[hold] * $cos(theta) + hyst_vref_beta[hold] * $sin(theta)) *
+      g_axis[0].u_plant.vdc_source / VOLTAGE_BASE;
+  hold_q = (hyst_vref_beta[hold] * $cos(theta) - hyst_vref_alpha[hold] * $sin(theta)) *
+      g_axis[0].u_plant.vdc_source / VOLTAGE_BASE;
+
+  // variant 0 predicts with the hold voltage that the last hysteresis job sent, turned to d and q
+  // at the rotor's angle, variant 1 with the voltage rebuilt from the gates
   for (int variant = 0; variant < 2; variant++) begin
     real i_d;
     real i_q;
@@ -905,8 +936,8 @@ task automatic hyst_check_deadbeat_start(input axis_setup_t setup, input longint
     i_d = from_q15(words[0][15:0]);
     i_q = from_q15(words[1][15:0]);
     volts = sid_ref_pkg::wide_value(words[5]);
-    i_d1 = i_d + setup.ts / setup.ld * ((variant == 0 ? u_d : 0.0) - setup.r * i_d);
-    i_q1 = i_q + setup.ts / setup.lq * ((variant == 0 ? u_q : 0.0) - setup.r * i_q);
+    i_d1 = i_d + setup.ts / setup.ld * ((variant == 0 ? hold_d : u_d) - setup.r * i_d);
+    i_q1 = i_q + setup.ts / setup.lq * ((variant == 0 ? hold_q : u_q) - setup.r * i_q);
     v_d = setup.r * i_d1 + setup.ld / setup.ts * (0.0 - i_d1);
     v_q = setup.r * i_q1 + setup.lq / setup.ts * (iq_ref - i_q1);
     m_d = v_d / volts;
@@ -922,14 +953,14 @@ task automatic hyst_check_deadbeat_start(input axis_setup_t setup, input longint
   seen_d = from_q15(words[2][15:0]);
   seen_q = from_q15(words[3][15:0]);
   note($sformatf(
-       "hysteresis to deadbeat: first job id %.4f iq %.4f, U from the gates %.4f %.4f, output %.4f %.4f, expected %.4f %.4f (with U = 0: %.4f %.4f)",
-       from_q15(words[0][15:0]), from_q15(words[1][15:0]), u_d, u_q, seen_d, seen_q, expect_d[0],
-       expect_q[0], expect_d[1], expect_q[1]));
+       "hysteresis to deadbeat: first job id %.4f iq %.4f, output %.4f %.4f, expected %.4f %.4f from the hold voltage %.4f %.4f of the last hysteresis job (from the gates' voltage %.4f %.4f: %.4f %.4f)",
+       from_q15(words[0][15:0]), from_q15(words[1][15:0]), seen_d, seen_q, expect_d[0],
+       expect_q[0], hold_d, hold_q, u_d, u_q, expect_d[1], expect_q[1]));
   check(vector_error(seen_d, seen_q, expect_d[0], expect_q[0]) <= 0.03, $sformatf(
-        "hysteresis to deadbeat: first output %.4f %.4f, expected %.4f %.4f from the applied voltage",
+        "hysteresis to deadbeat: first output %.4f %.4f, expected %.4f %.4f from the hold voltage",
         seen_d, seen_q, expect_d[0], expect_q[0]));
   check(vector_error(expect_d[0], expect_q[0], expect_d[1], expect_q[1]) > 0.06,
-        "hysteresis to deadbeat: stimulus: the applied voltage changes the expected output too little");
+        "hysteresis to deadbeat: stimulus: the hold and the gates' voltage give outputs too close to tell");
 endtask
 
 // a comparator over its threshold while the axis runs hysteresis: every gate of the axis
