@@ -1967,7 +1967,7 @@ The datapath latches every job field in the issue cycle. Counting the issue cycl
      - preparation chunk
    * - ``job.busy`` high
      - cycles 1 to 92
-     - cycles 1 to 112
+     - cycles 1 to 118
      - cycles 1 to 91
      - cycles 1 to 16
    * - first read of the parameter set
@@ -1977,12 +1977,12 @@ The datapath latches every job field in the issue cycle. Counting the issue cycl
      - cycle 2
    * - ``vref.valid[axis]`` (not when ``job.hold`` is set)
      - cycle 84
-     - cycle 102
+     - cycle 108
      - cycle 90
      - \-
    * - ``job.done``, ``rec.valid`` and STATUS update
      - cycle 92
-     - cycle 112
+     - cycle 118
      - cycle 91
      - cycle 16 (no record, no STATUS update)
 
@@ -2317,15 +2317,18 @@ interval in cycles. For a sinc3 filter with oversampling ratio OSR and bit clock
 
 For the setup of the top-level testbench (OSR 50, divider 20, N = 2000), s is 0.1015625, field 6656. A field of 0
 turns the correction off. Another filter or event delay needs its own s, and a window that is not
-centred on the carrier point leaves an error that step 3 does not model. U and P are in the dq frames
+centred on the carrier point leaves an error that step 3 does not model. Step 3 models the mean
+slope only. The switching ripple of the phase currents is averaged out only by a window of whole
+carrier periods, and the top-level setup's window of 1.5 periods passes a part of it that changes
+with the duties, so a step can still be off by a few percent of its size after the second sample. U and P are in the dq frames
 of their own jobs, and the rotation between those frames over one interval is neglected, so the
 correction is off by about s (Ts / L) w Ts |P| at speed, w Ts being the electrical angle of one
 interval.
 
 A model follows the steps in double precision with the parameter words' exact values. The program
-forms the correction from U - P at 32 bits, times word 0 or 1 of the job's bank (Ts / Ld, Ts / Lq)
-and then times s, each product rounded to 2^-26, and adds it to id_ref and iq_ref before the Park
-sums, so that id_ref - i_d and iq_ref - i_q stay exact at 32 bits. The program evaluates the same law in an equal form that uses the derived coefficients of the
+forms s Ts / Ld and s Ts / Lq from s and words 0 and 1 of the job's bank, rounds each to an 18-bit
+mantissa, multiplies it by U - P formed at 32 bits, and adds the product to id_ref or iq_ref before
+the Park sums, so that id_ref - i_d and iq_ref - i_q stay exact at 32 bits. The program evaluates the same law in an equal form that uses the derived coefficients of the
 job's bank: the gains Ld / Ts and Lq / Ts multiply only id_ref - i_d and iq_ref - i_q, formed at 32 bits,
 and each gain is applied as the rounded word plus its remainder (words 2 to 5), so the prediction's
 rounding is not amplified by the gains. The cross-coupling is computed exactly. The program forms
@@ -3401,9 +3404,10 @@ Status
      - field
    * - 40
      - PWM_CARRIER
-     - [15:0], [16], [17], [20:18], [21], [22]
+     - [15:0], [16], [17], [20:18], [21], [22], [23]
      - carrier value; 1 on the rising half; ``running``; phases started; hysteresis law in use; the
-       shadow holds compares for a new PERIOD that wait for the zero vertex
+       shadow holds compares for a new PERIOD that wait for the zero vertex; changeover from
+       hysteresis under way
    * - 41
      - PWM_PERIOD
      - [15:0], [31:16]
@@ -3433,10 +3437,11 @@ Reset
 -----
 
 A core reset restarts the carrier at PHASE with the active PRM_PERIOD, restarts the loop timer, drops
-pending events (the first cycle after the reset is not a carrier point, even at PHASE = 0), empties the shadow, sets every compare in use and target to 0, the switching states to
-0 and the on-time counts to 0, and clears ``running``. The modulator then needs fresh compares before it
-requests any gate. A reset of the host alone changes the configuration words and the active set, which
-take effect as listed above.
+pending events (the first cycle after the reset is not a carrier point, even at PHASE = 0), empties
+the shadow, sets every compare in use and target to 0, the switching states to 0 and the on-time
+counts to 0, ends a changeover and clears ``running``. The modulator then needs fresh compares before
+it requests any gate. A reset of the host alone changes the configuration words and the active set,
+which take effect as listed above.
 
 Protection and gate stage
 =========================

@@ -122,6 +122,7 @@
 #define SID_PRM_MODE_ASYNC     (1u << 4)
 #define SID_PRM_MODE_LOAD_SHIFT 5u
 #define SID_PRM_MODE_FF        (1u << 7)
+#define SID_PRM_VLIMIT_SHARE_SHIFT 16u
 
 #define SID_LAW_PI             0u
 #define SID_LAW_DEADBEAT       1u

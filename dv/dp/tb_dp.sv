@@ -6,8 +6,8 @@ module tb_dp;
   // job timing, cycles after issue
   localparam int PI_LAST = 92;
   localparam int PI_VREF = 84;
-  localparam int DEADBEAT_LAST = 112;
-  localparam int DEADBEAT_VREF = 102;
+  localparam int DEADBEAT_LAST = 118;
+  localparam int DEADBEAT_VREF = 108;
   localparam int HYST_LAST = 91;
   localparam int HYST_VREF = 90;
   localparam int PREP_LAST = 16;
@@ -551,10 +551,11 @@ module tb_dp;
         result.next_iq
     );
     job_dump = $sformatf(
-        "samples %0d %0d %0d %0d, sin/cos park %h %h, out %h %h, omega %h, refs %h %h, on-times %0d %0d %0d; U before %.9f %.9f; words 17..24 %h %h %h %h %h %h %h %h",
+        "samples %0d %0d %0d %0d, sin/cos park %h %h, out %h %h, omega %h, refs %h %h, on-times %0d %0d %0d; U before %.9f %.9f, P before %.9f %.9f, share %.7f; words 17..24 %h %h %h %h %h %h %h %h",
         job.sample[0], job.sample[1], job.sample[2], job.sample[3], job.sin_park, job.cos_park,
         job.sin_out, job.cos_out, job.omega, job.id_ref, job.iq_ref, job.ontime[0], job.ontime[1],
-        job.ontime[2], result.applied_in_d, result.applied_in_q, prm[17], prm[18], prm[19],
+        job.ontime[2], result.applied_in_d, result.applied_in_q, result.before_in_d,
+        result.before_in_q, result.share, prm[17], prm[18], prm[19],
         prm[20], prm[21], prm[22], prm[23], prm[24]);
     drive_job(job);
     if (job.kind == JOB_PREPARE && job.prep_active) cfg_bus.prm[job.axis] = prm;

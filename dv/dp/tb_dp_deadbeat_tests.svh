@@ -2,6 +2,9 @@
   localparam real DEADBEAT_SUM_BOUND = 200.0;
   localparam real DEADBEAT_PREDICT_BOUND = 24.0;
 
+  // filter share field of OSR 50, divider 20 and a 2000-cycle interval: 13 OSR D / (64 N)
+  localparam logic [15:0] DEADBEAT_BENCH_SHARE = 16'd6656;
+
   // share of random jobs drawn in field weakening: negative d current above base speed on a low
   // dc link, where the cross-coupling voltages exceed the dc link
   localparam real DEADBEAT_WEAKENING = 0.3;
@@ -32,6 +35,12 @@
     ok &= abs_real(r.applied_in_d - m.resistance * r.id + w * m.ind_q * r.iq) < DEADBEAT_PREDICT_BOUND;
     ok &= abs_real(r.applied_in_q - m.resistance * r.iq - w * m.ind_d * r.id - w * m.flux) <
         DEADBEAT_PREDICT_BOUND;
+    ok &= abs_real(r.before_in_d) < DEADBEAT_PREDICT_BOUND &&
+        abs_real(r.before_in_q) < DEADBEAT_PREDICT_BOUND;
+    ok &= abs_real(r.applied_in_d - r.before_in_d) < DEADBEAT_PREDICT_BOUND &&
+        abs_real(r.applied_in_q - r.before_in_q) < DEADBEAT_PREDICT_BOUND;
+    ok &= abs_real(r.correction_d) < DEADBEAT_PREDICT_BOUND &&
+        abs_real(r.correction_q) < DEADBEAT_PREDICT_BOUND;
     ok &= abs_real(r.next_id) < DEADBEAT_PREDICT_BOUND && abs_real(r.next_iq) < DEADBEAT_PREDICT_BOUND;
     terms[0] = m.resistance * r.next_id;
     terms[1] = w * m.ind_q * r.next_iq;
@@ -67,6 +76,13 @@
     return deadbeat_in_bounds(model.predict(job, prm), prm, job);
   endfunction
 
+  // filter share field: off, around the shares of usual filters, or anywhere in the field
+  function automatic logic [15:0] draw_share_field();
+    if (chance(0.2)) return '0;
+    if (chance(0.6)) return 16'($urandom_range(0, 20000));
+    return 16'($urandom_range(0, 65535));
+  endfunction
+
   function automatic axis_setup_t draw_deadbeat_setup();
     axis_setup_t s;
     sid_prm_mode_t mode;
@@ -75,6 +91,7 @@
     mode = sid_prm_mode_t'(s.prm[PRM_MODE]);
     mode.law = LAW_DEADBEAT;
     s.prm[PRM_MODE] = sid_word_t'(mode);
+    s.prm[PRM_VLIMIT][31:16] = draw_share_field();
     return s;
   endfunction
 
@@ -143,6 +160,7 @@
     s.prm[PRM_R] = coef_encode(0.02);
     s.prm[PRM_PSI] = coef_encode(0.8);
     s.prm[PRM_VLIMIT] = q15_word(0.9);
+    s.prm[PRM_VLIMIT][31:16] = DEADBEAT_BENCH_SHARE;
     return s;
   endfunction
 
@@ -249,6 +267,7 @@
   // a step in iq from rest, then saturation on the circle
   task automatic test_deadbeat_directed();
     sid_ref_result_t result;
+    sid_ref_job_t job;
     axis_setup_t s;
     int errors_before;
     errors_before = errors;
@@ -277,6 +296,36 @@
     run_job(deadbeat_job(1, s, 0.2, 0.3, 0.2, 0.3, 1.0, 0.9), s.prm, 0, result);
     run_job(deadbeat_job(1, s, 0.2, 0.3, 0.2, 0.3, 1.0, -0.9), s.prm, 1, result);
     report_directed("deadbeat: cross-coupling and back-EMF at +-0.9 speed", errors_before);
+
+    // sample correction: a step from rest leaves U - P = U for the next job, which the share
+    // takes off its currents; a restart clears P with U, and a field of 0 turns it off
+    errors_before = errors;
+    job = deadbeat_job(1, s, 0.0, 0.0, 0.0, 0.0, 1.0, 0.0);
+    job.restart = 1'b1;
+    job.init = 1'b1;
+    run_job(job, s.prm, 0, result);
+    run_job(deadbeat_job(1, s, 0.0, 0.0, 0.005, 0.008, 1.0, 0.0), s.prm, 0, result);
+    if (result.limited) fail("model: the step for the correction reaches the limit");
+    run_job(deadbeat_job(1, s, 0.004, 0.007, 0.005, 0.008, 1.0, 0.0), s.prm, 0, result);
+    if (abs_real(result.correction_d) * Q15_SCALE < 8.0 ||
+        abs_real(result.correction_q) * Q15_SCALE < 8.0)
+      fail($sformatf("model: correction %.5f %.5f after a step too small to tell",
+                     result.correction_d, result.correction_q));
+    run_job(deadbeat_job(1, s, 0.005, 0.008, 0.005, 0.008, 1.0, 0.0), s.prm, 0, result);
+    job = deadbeat_job(1, s, 0.005, 0.008, 0.005, 0.008, 1.0, 0.0);
+    job.restart = 1'b1;
+    job.init = 1'b1;
+    run_job(job, s.prm, 0, result);
+    if (result.correction_d != 0.0 || result.correction_q != 0.0)
+      fail("model: a restart job corrects its sample");
+    run_job(deadbeat_job(1, s, 0.005, 0.008, 0.005, 0.008, 1.0, 0.0), s.prm, 0, result);
+    s.prm[PRM_VLIMIT][31:16] = '0;
+    run_job(deadbeat_job(1, s, 0.0, 0.0, 0.005, -0.008, 1.0, 0.0), s.prm, 0, result);
+    run_job(deadbeat_job(1, s, 0.004, -0.007, 0.005, -0.008, 1.0, 0.0), s.prm, 0, result);
+    if (result.correction_d != 0.0 || result.correction_q != 0.0)
+      fail("model: a share of 0 corrects the sample");
+    report_directed("deadbeat: sample correction by the filter share, cleared by a restart, off at 0",
+                    errors_before);
   endtask
 
   // jobs read the bank they name: two sets prepared into the two banks of one axis
@@ -334,6 +383,8 @@
     int unlimited_before;
     int restart_before;
     int new_sets;
+    int corrected;
+    real largest_correction;
     errors_before = errors;
     apply_reset(3);
     foreach (setup[a]) begin
@@ -351,6 +402,8 @@
     unlimited_before = law_unlimited[LAW_DEADBEAT];
     restart_before = law_restart[LAW_DEADBEAT];
     new_sets = 0;
+    corrected = 0;
+    largest_correction = 0.0;
     for (int n = 0; n < DEADBEAT_JOBS; n++) begin
       axis = $urandom_range(NUM_AXES - 1);
 
@@ -380,6 +433,12 @@
       job = draw_deadbeat_job(axis);
       coupled_job = deadbeat_coupled(model.predict(job, setup[axis].prm), setup[axis].prm);
       run_job(job, setup[axis].prm, chance(0.3) ? 0 : $urandom_range(1, 3), result);
+      if (abs_real(result.correction_d) + abs_real(result.correction_q) > 2.0 / Q15_SCALE)
+        corrected++;
+      if (abs_real(result.correction_d) > largest_correction)
+        largest_correction = abs_real(result.correction_d);
+      if (abs_real(result.correction_q) > largest_correction)
+        largest_correction = abs_real(result.correction_q);
       if (coupled_job) begin
         coupled_jobs++;
         if (result.limited) coupled_limited++;
@@ -403,6 +462,10 @@
     foreach (coupled_max_error[k])
       $display("random deadbeat jobs with |w Ld i_d| or |w Lq i_q| at or above V: %s max error %.3f LSB",
                field_name[k], coupled_max_error[k]);
+    $display("random deadbeat jobs with a sample correction above 2 LSB: %0d, largest %.4f per unit",
+             corrected, largest_correction);
+    if (corrected < DEADBEAT_JOBS / 4)
+      fail($sformatf("only %0d random deadbeat jobs with a sample correction above 2 LSB", corrected));
     if (coupled_jobs < DEADBEAT_JOBS / 10)
       fail($sformatf("only %0d random deadbeat jobs with the cross-coupling voltages above V",
                      coupled_jobs));

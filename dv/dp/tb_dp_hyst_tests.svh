@@ -155,6 +155,10 @@
     errors_before = errors;
     apply_reset(2);
     s = plain_hyst_setup(LAW_HYST_VAR);
+
+    // share 0: the first deadbeat job would otherwise correct its currents by the change from
+    // the measured voltage to the hold, and the model check on the hold below would not apply
+    s.prm[PRM_VLIMIT][31:16] = '0;
     pi_set = s;
     pi_set.prm[PRM_MODE][1:0] = LAW_PI;
     prepare_axis(3, s.prm);

@@ -151,6 +151,11 @@ package sid_ref_pkg;
     return q15_value(sid_q15_t'(word[15:0]));
   endfunction
 
+  // filter share of the deadbeat law in PRM_VLIMIT [31:16]
+  function automatic real filter_share(input sid_word_t word);
+    return real'(word[31:16]) / 65536.0;
+  endfunction
+
   function automatic longint prm_offset(input sid_word_t word);
     return longint'($signed(word[SAMPLE_W-1:0]));
   endfunction
@@ -183,6 +188,8 @@ package sid_ref_pkg;
     real integ_q;
     real applied_d;
     real applied_q;
+    real before_d;
+    real before_q;
     longint unsigned jobs;
   } sid_ref_state_t;
 
@@ -217,7 +224,14 @@ package sid_ref_pkg;
     real iref_alpha_exact;
     real iref_beta_exact;
     real duty[NUM_LEGS];
-    // deadbeat prediction, per unit
+    // deadbeat sample correction and prediction, per unit
+    real share;
+    real sample_id;
+    real sample_iq;
+    real before_in_d;
+    real before_in_q;
+    real correction_d;
+    real correction_q;
     real applied_in_d;
     real applied_in_q;
     real next_id;
@@ -321,6 +335,8 @@ package sid_ref_pkg;
       state[axis].integ_q = 0.0;
       state[axis].applied_d = 0.0;
       state[axis].applied_q = 0.0;
+      state[axis].before_d = 0.0;
+      state[axis].before_q = 0.0;
       state[axis].jobs = 0;
     endfunction
 
@@ -503,6 +519,8 @@ package sid_ref_pkg;
         s.integ_q = 0.0;
         s.applied_d = 0.0;
         s.applied_q = 0.0;
+        s.before_d = 0.0;
+        s.before_q = 0.0;
       end
       return s;
     endfunction
@@ -561,6 +579,8 @@ package sid_ref_pkg;
             back_gain * (result.volt_d_limited - result.volt_d);
         result.next.integ_q = integ_q + coef_value(prm[PRM_KI_Q]) * result.error_q +
             back_gain * (result.volt_q_limited - result.volt_q);
+        result.next.before_d = current.applied_d;
+        result.next.before_q = current.applied_q;
         result.next.applied_d = result.volt_d_limited;
         result.next.applied_q = result.volt_q_limited;
       end
@@ -589,6 +609,20 @@ package sid_ref_pkg;
       // speed is used whatever ff_enable says
       w = coef_value(prm[PRM_WSCALE]) * omega_value(job.omega);
       result.speed = w;
+
+      // sample correction: the filter moves each sample by the share of the slope change at
+      // its carrier point; the reported currents are the corrected ones
+      result.share = filter_share(prm[PRM_VLIMIT]);
+      result.sample_id = result.id;
+      result.sample_iq = result.iq;
+      result.before_in_d = current.before_d;
+      result.before_in_q = current.before_q;
+      result.correction_d = result.share * (m.interval / m.ind_d) *
+          (current.applied_d - current.before_d);
+      result.correction_q = result.share * (m.interval / m.ind_q) *
+          (current.applied_q - current.before_q);
+      result.id = result.sample_id - result.correction_d;
+      result.iq = result.sample_iq - result.correction_q;
       result.error_d = q15_value(job.id_ref) - result.id;
       result.error_q = q15_value(job.iq_ref) - result.iq;
 
@@ -610,6 +644,8 @@ package sid_ref_pkg;
 
       result.next = current;
       if (!job.hold) begin
+        result.next.before_d = current.applied_d;
+        result.next.before_q = current.applied_q;
         result.next.applied_d = result.volt_d_limited;
         result.next.applied_q = result.volt_q_limited;
       end
@@ -679,8 +715,11 @@ package sid_ref_pkg;
       result.vd = measured_d;
       result.vq = measured_q;
 
+      // the measured voltage in per unit is the slope before a changeover
       result.next = current;
       if (!job.hold) begin
+        result.next.before_d = result.vdc_guarded * measured_d;
+        result.next.before_q = result.vdc_guarded * measured_q;
         result.next.applied_d = result.volt_d_limited;
         result.next.applied_q = result.volt_q_limited;
       end

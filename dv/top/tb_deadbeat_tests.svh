@@ -9,14 +9,16 @@ localparam real DB_LD = 25.0e-6;
 localparam real DB_LQ = 30.0e-6;
 localparam real DB_STEP_SHARE = 0.02;
 
-// datapath enable per deadbeat job: busy in cycles 1 to 112 and three drain cycles
-localparam int DP_ENABLE_PER_JOB = 115;
+// datapath enable per deadbeat job: busy in cycles 1 to 118 and three drain cycles
+localparam int DP_ENABLE_PER_JOB = 121;
 
 // a deadbeat job scored from its reported values may differ by this many Q1.15 counts
 localparam real DB_SCORE_COUNTS = 6.0;
 
-// first half-moment of the sinc3 kernel in decimation intervals (quadratic B-spline)
+// first half-moment of the sinc3 kernel in decimation intervals (quadratic B-spline), and
+// the modulator clock divider after reset
 localparam real SINC3_HALF_MOMENT = 0.203125;
+localparam int SDM_DIVIDER = 20;
 
 // plant current at every carrier point, read at the sample events
 localparam int HISTORY = 4096;
@@ -37,6 +39,43 @@ for (genvar axis = 0; axis < NUM_AXES; axis++) begin : g_vertex
     end
   end
 end
+
+// reported currents of every record, with the carrier point of its sample: the last one
+// recorded when the record is sent
+real record_d[NUM_AXES][$];
+real record_q[NUM_AXES][$];
+int record_vertex[NUM_AXES][$];
+
+always @(negedge clk) begin
+  if (u_dut.rec.valid === 1'b1) begin
+    int axis;
+    axis = int'(u_dut.rec.data[97:96]);
+    record_d[axis].push_back(from_q15(u_dut.rec.data[15:0]));
+    record_q[axis].push_back(from_q15(u_dut.rec.data[31:16]));
+    record_vertex[axis].push_back(vertex_q[axis].size() - 1);
+  end
+end
+
+// reported current of the job that sampled a carrier point, less the plant current there
+function automatic string sample_errors(input int axis, input int first, input int count);
+  string line;
+  line = "";
+  for (int k = first; k < first + count; k++) begin
+    int found;
+    found = -1;
+    for (int r = 0; r < record_vertex[axis].size(); r++) begin
+      if (record_vertex[axis][r] == k) found = r;
+    end
+    if (found < 0) line = {line, " -"};
+    else
+      line = {
+        line,
+        $sformatf(
+            " %.4f/%.4f", record_d[axis][found] - vertex_d[axis][k], record_q[axis][found] - vertex_q[axis][k])
+      };
+  end
+  return line;
+endfunction
 
 // plant values of a machine with the deadbeat inductances
 task automatic plant_machine(input int axis, input real ld, input real lq);
@@ -98,6 +137,7 @@ function automatic axis_setup_t deadbeat_setup();
   setup.dt_low = dead;
   setup.min_pulse = 2 * dead + 2;
   setup.dead_comp = dead / 2;
+  setup.filter_share = sinc3_share_field(setup.osr, SDM_DIVIDER, setup.period);
   setup = match_machine(setup, DB_LD, DB_LQ);
   return setup;
 endfunction
@@ -149,10 +189,14 @@ endtask
 
 // the sinc3 window is centred on the carrier point, so a change of the current's slope
 // at that point moves the sample by the slope change times the window's half-moment
-// (theory of the filter, not of the design). Two samples after a step the current
-// is on the reference; later samples carry this error once.
+// (theory of the filter, not of the design). The interval is two carrier periods.
 function automatic real sinc3_share(input int osr, input int divider, input int period);
   return SINC3_HALF_MOMENT * real'(osr * divider) / real'(2 * period);
+endfunction
+
+// the share as software writes it to PRM_VLIMIT [31:16]
+function automatic int sinc3_share_field(input int osr, input int divider, input int period);
+  return int'($floor(sinc3_share(osr, divider, period) * 65536.0 + 0.5));
 endfunction
 
 // print the carrier-point currents from a step on, and check the deadbeat figure as a
@@ -195,6 +239,9 @@ task automatic check_deadbeat_step(input int axis, input int step_index, input r
   end
   note($sformatf("%s: axis %0d id/iq at carrier points from the step sample on:%s", label, axis,
                  line));
+  note($sformatf(
+       "%s: axis %0d reported less plant current, d/q, from the step sample on:%s", label, axis,
+       sample_errors(axis, step_index, DB_STEP_SAMPLES)));
   note($sformatf(
        "%s: axis %0d error in %% of the step from sample %0d on:%s (limit %.0f%%)",
        label,
@@ -241,10 +288,11 @@ task automatic read_job(input int axis, input logic [31:0] after, input int limi
   words[7] = count;
 endtask
 
-// the deadbeat law of the specification evaluated on what a job reports: its measured
-// currents, and the voltage applied in its interval, which is the limited voltage of the
-// job before (reported as a fraction of that job's V). The speed is taken as zero, so
-// the rotor must stand. Returns the limited output as a fraction of V.
+// the deadbeat law of the specification from its prediction on, evaluated on what a job
+// reports: its currents, which are the sample-corrected ones, and the voltage applied in its
+// interval, which is the limited voltage of the job before (reported as a fraction of that
+// job's V). The speed is taken as zero, so the rotor must stand. Returns the limited output
+// as a fraction of V.
 function automatic void deadbeat_expected(input logic [31:0] words[8],
                                           input logic [31:0] previous[8], input bit restart,
                                           input logic [31:0] reference,
@@ -449,6 +497,15 @@ task automatic test_deadbeat_latency();
   end
 endtask
 
+// the active set holds the written share, so the job scoreboard's model corrects with it
+task automatic check_share_field(input int axis, input axis_setup_t setup);
+  logic [31:0] data;
+  bus_read(active_addr(axis, PRM_VLIMIT), data);
+  check(data[31:16] == 16'(setup.filter_share), $sformatf(
+        "axis %0d: active PRM_VLIMIT %08h, filter share %0d written", axis, data,
+        setup.filter_share));
+endtask
+
 // matched plant, no saturation: a step reaches the reference in two samples
 task automatic test_deadbeat_step();
   axis_setup_t setups[NUM_AXES];
@@ -459,13 +516,17 @@ task automatic test_deadbeat_step();
   foreach (setups[i]) setups[i] = deadbeat_setup();
 
   watchdog_limit = 600_000;
+  jsb_start();
   deadbeat_bring_up(4'b0001, setups);
   bus_read(status_addr(0, ST_SCHED_FIRST + 2), skipped);
   check_coef_words(0, setups[0], "prepared set");
+  check_share_field(0, setups[0]);
   note($sformatf(
-       "sinc3 window error share %.3f of a slope change (OSR %0d, divider 20, period %0d)",
-       sinc3_share(setups[0].osr, 20, setups[0].period),
+       "sinc3 window error share %.7f of a slope change, field %0d (OSR %0d, divider %0d, period %0d)",
+       sinc3_share(setups[0].osr, SDM_DIVIDER, setups[0].period),
+       setups[0].filter_share,
        setups[0].osr,
+       SDM_DIVIDER,
        setups[0].period
        ));
   measure_open(total_before, dp_before);
@@ -477,6 +538,7 @@ task automatic test_deadbeat_step();
   check_deadbeat_step(0, step_index, 0.0, 0.15, 0.1, -0.05, "id and iq step");
   measure_close(4'b0001, 1'b0, total_before, dp_before, "deadbeat steps");
   check_axis_health(0, skipped);
+  jsb_report(4'b0001, "deadbeat steps");
 endtask
 
 // saturation on the voltage circle: the limited voltage is applied and predicted with,
@@ -543,7 +605,7 @@ task automatic test_deadbeat_vlimit_sat();
     if (change > largest_change) largest_change = change;
     if (vertex_q[0][k] - 0.3 > overshoot) overshoot = vertex_q[0][k] - 0.3;
   end
-  share = sinc3_share(setups[0].osr, 20, setups[0].period);
+  share = sinc3_share(setups[0].osr, SDM_DIVIDER, setups[0].period);
   bound = share * largest_change + DB_STEP_SHARE * 0.3;
   note($sformatf(
        "overshoot %.4f after saturation, bound %.4f (window share %.3f of the largest change %.4f, plus 2%%)",
@@ -704,6 +766,9 @@ task automatic test_deadbeat_osr_period();
   bus_write(cfg_addr(0, CFG_SDM_FIRST + 0), 32'd25 | (32'd3 << 16) | (32'd16 << 24));
   bus_write(cfg_addr(0, CFG_PWM_FIRST + 1), 32'd750);
   vertex_delay[0] = 750;
+  setups[0].osr = 25;
+  setups[0].filter_share = sinc3_share_field(25, SDM_DIVIDER, setups[0].period);
+  bus_write(shadow_addr(0, PRM_VLIMIT), {16'(setups[0].filter_share), q15(setups[0].vlimit)});
   for (int channel = 0; channel < 3; channel++) begin
     bus_write(shadow_addr(0, PRM_GAIN0 + channel), coef_word(
               CURRENT_FULL_SCALE / CURRENT_BASE / 7812.5));
@@ -725,6 +790,8 @@ task automatic test_deadbeat_osr_period();
   end
   setups[0].period = 1250;
   setups[0] = match_machine(setups[0], DB_LD, DB_LQ);
+  setups[0].filter_share = sinc3_share_field(setups[0].osr, SDM_DIVIDER, 1250);
+  bus_write(shadow_addr(0, PRM_VLIMIT), {16'(setups[0].filter_share), q15(setups[0].vlimit)});
   bus_write(shadow_addr(0, PRM_PERIOD), 32'd1250);
   bus_write(shadow_addr(0, PRM_TS), coef_word(setups[0].ts));
   bus_write(axis_addr(0, AX_CMD), 32'h1 << AX_CMD_COMMIT);

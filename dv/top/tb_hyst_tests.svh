@@ -792,6 +792,7 @@ task automatic test_hyst_to_deadbeat();
   hs = hyst_default(LAW_HYST_VAR);
   foreach (setups[i]) setups[i] = setup;
   hyst_write_set(0, hs);
+  jsb_start();
   deadbeat_bring_up(4'b0001, setups);
   hyst_dwell_limit = hs.dwell;
   hyst_rate_period = hs.rate_period;
@@ -822,12 +823,10 @@ task automatic test_hyst_to_deadbeat();
         "hysteresis to deadbeat: current %.4f %.4f not on the reference after twelve samples",
         vertex_d[0][step_index+12], vertex_q[0][step_index+12]));
   check(u_driver.violations(0) == 0, "gate driver violations");
+  check_share_field(0, setup);
+  jsb_report(4'b0001, "hysteresis to deadbeat");
 endtask
 
-// The first deadbeat job after hysteresis predicts with U, the voltage applied in the last
-// interval under hysteresis. The deadbeat law of the specification (speed zero, the rotor
-// stands) is evaluated on the job's own currents and V with U rebuilt from the gates, and
-// with U = 0 to show that the two can be told apart.
 // iq at the carrier points from the sample of the first job after a change of law: within
 // the share of the reference from the third sample on, and never further than that share
 // outside the band from the current at the change to the reference
@@ -858,6 +857,8 @@ task automatic hyst_check_bumpless(input int change_sample, input real iq_ref);
   note($sformatf(
        "hysteresis to deadbeat: iq at carrier points from the first deadbeat sample:%s; furthest outside the band %.4f to %.4f by %.4f, furthest from the reference from the third sample %.4f (each limit %.4f)",
        line, low, high, worst_band, worst_settled, allowed));
+  note($sformatf("hysteresis to deadbeat: reported less plant current, d/q, from the first deadbeat sample:%s",
+                 sample_errors(0, change_sample, SAMPLES)));
   check(worst_settled <= allowed, $sformatf(
         "hysteresis to deadbeat: iq %.4f off the reference %.4f from the third sample after the change",
         worst_settled, iq_ref));
@@ -866,6 +867,11 @@ task automatic hyst_check_bumpless(input int change_sample, input real iq_ref);
         high));
 endtask
 
+// The first deadbeat job after hysteresis predicts with U, the hold voltage of the last
+// hysteresis job. The deadbeat law from its prediction on (speed zero, the rotor stands) is
+// evaluated on the job's reported currents, which are sample-corrected, and V with that U,
+// and with U rebuilt from the gates to show that the two can be told apart. The correction
+// itself, from the measured voltage to the hold, is scored by the job scoreboard.
 task automatic hyst_check_deadbeat_start(input axis_setup_t setup, input longint since,
                                          input real iq_ref);
   logic [31:0] count;

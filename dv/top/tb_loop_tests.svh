@@ -26,6 +26,7 @@ typedef struct {
   sid_load_mode_e load_mode;
   int timer;
   real vlimit;
+  int filter_share;
   real vdc_min;
   real kp;
   real ki;
@@ -76,6 +77,7 @@ function automatic axis_setup_t default_setup();
   setup.load_mode = LOAD_ZERO;
   setup.timer = 700;
   setup.vlimit = 0.55;
+  setup.filter_share = 0;
   setup.vdc_min = 0.25;
   setup.kp = 1.3;
   setup.ki = 0.01;
@@ -308,7 +310,7 @@ task automatic setup_axis(input int axis, input axis_setup_t setup, input bit cl
   bus_write(shadow_addr(axis, PRM_MODE), 32'(mode));
   bus_write(shadow_addr(axis, PRM_PERIOD), 32'(setup.period));
   bus_write(shadow_addr(axis, PRM_TIMER), 32'(setup.timer));
-  bus_write(shadow_addr(axis, PRM_VLIMIT), 32'(q15(setup.vlimit)));
+  bus_write(shadow_addr(axis, PRM_VLIMIT), {16'(setup.filter_share), q15(setup.vlimit)});
   for (int channel = 0; channel < 3; channel++) begin
     bus_write(shadow_addr(axis, PRM_GAIN0 + channel), coef_word(current_gain));
     bus_write(shadow_addr(axis, PRM_OFFSET0 + channel), 32'h0);

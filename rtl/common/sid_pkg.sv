@@ -329,7 +329,8 @@ package sid_pkg;
   function automatic sid_word_t prm_mask(input int word);
     unique case (word)
       PRM_MODE: return 32'h0000_00FF;
-      PRM_PERIOD, PRM_TIMER, PRM_VLIMIT, PRM_VDC_MIN: return 32'h0000_FFFF;
+      PRM_PERIOD, PRM_TIMER, PRM_VDC_MIN: return 32'h0000_FFFF;
+      PRM_VLIMIT: return 32'hFFFF_FFFF;
       PRM_OFFSET0, PRM_OFFSET0 + 1, PRM_OFFSET0 + 2, PRM_OFFSET0 + 3: return 32'h01FF_FFFF;
       PRM_GAIN0, PRM_GAIN0 + 1, PRM_GAIN0 + 2, PRM_GAIN0 + 3: return 32'h3F03_FFFF;
       PRM_KP_D, PRM_KI_D, PRM_KP_Q, PRM_KI_Q, PRM_KB: return 32'h3F03_FFFF;

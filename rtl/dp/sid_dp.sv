@@ -24,6 +24,8 @@ module sid_dp
   localparam int TRIG_HIGH_EXP = TRIG_LOW_EXP + LOW_W;
   // carrier period as P / 2048, on-times as integers
   localparam int PERIOD_SHIFT = FRAC_W - 11;
+  localparam int SHARE_LSB = 16;
+  localparam int SHARE_W = 16;
 
   typedef enum logic [1:0] {
     SEQ_IDLE,
@@ -67,12 +69,16 @@ module sid_dp
   sid_wide_t int_q_q[NUM_AXES];
   sid_wide_t vlast_d_q[NUM_AXES];
   sid_wide_t vlast_q_q[NUM_AXES];
+  sid_wide_t vprev_d_q[NUM_AXES];
+  sid_wide_t vprev_q_q[NUM_AXES];
   sid_wide_t scratch_q[SCRATCH_REGS];
   sid_wide_t scratch_next[SCRATCH_REGS];
   sid_wide_t int_d_next;
   sid_wide_t int_q_next;
   sid_wide_t vlast_d_next;
   sid_wide_t vlast_q_next;
+  sid_wide_t vprev_d_next;
+  sid_wide_t vprev_q_next;
 
   // coefficient bank of the job
   sid_word_t bank_next[COEF_WORDS];
@@ -349,6 +355,8 @@ module sid_dp
     source_value[SRC_INT_Q] = int_q_next;
     source_value[SRC_VLAST_D] = vlast_d_next;
     source_value[SRC_VLAST_Q] = vlast_q_next;
+    source_value[SRC_VPREV_D] = vprev_d_next;
+    source_value[SRC_VPREV_Q] = vprev_q_next;
     source_value[SRC_SIN_PARK] = sin_park_q;
     source_value[SRC_COS_PARK] = cos_park_q;
     source_value[SRC_SIN_OUT] = sin_out_q;
@@ -367,6 +375,7 @@ module sid_dp
     source_value[SRC_ONTIME0] = WIDE_W'(ontime_q[0]);
     source_value[SRC_ONTIME1] = WIDE_W'(ontime_q[1]);
     source_value[SRC_ONTIME2] = WIDE_W'(ontime_q[2]);
+    source_value[SRC_SHARE] = WIDE_W'(prm[PRM_VLIMIT][SHARE_LSB+:SHARE_W]) << (FRAC_W - SHARE_W);
   end
 
   // samples less their offsets, read as operand a only, so that the subtraction stays off the
@@ -636,6 +645,8 @@ module sid_dp
     int_q_next   = wb_valid_q && wb_dst_q == SRC_INT_Q ? wb_result : int_q_q[axis_q];
     vlast_d_next = wb_valid_q && wb_dst_q == SRC_VLAST_D ? wb_result : vlast_d_q[axis_q];
     vlast_q_next = wb_valid_q && wb_dst_q == SRC_VLAST_Q ? wb_result : vlast_q_q[axis_q];
+    vprev_d_next = wb_valid_q && wb_dst_q == SRC_VPREV_D ? wb_result : vprev_d_q[axis_q];
+    vprev_q_next = wb_valid_q && wb_dst_q == SRC_VPREV_Q ? wb_result : vprev_q_q[axis_q];
   end
 
   always_ff @(posedge clk_i) begin
@@ -648,6 +659,8 @@ module sid_dp
         int_q_q[n]   <= '0;
         vlast_d_q[n] <= '0;
         vlast_q_q[n] <= '0;
+        vprev_d_q[n] <= '0;
+        vprev_q_q[n] <= '0;
       end
     end else begin
       for (int r = 0; r < SCRATCH_REGS; r++) begin
@@ -658,11 +671,15 @@ module sid_dp
         int_q_q[axis_q]   <= '0;
         vlast_d_q[axis_q] <= '0;
         vlast_q_q[axis_q] <= '0;
+        vprev_d_q[axis_q] <= '0;
+        vprev_q_q[axis_q] <= '0;
       end else begin
         int_d_q[axis_q]   <= int_d_next;
         int_q_q[axis_q]   <= int_q_next;
         vlast_d_q[axis_q] <= vlast_d_next;
         vlast_q_q[axis_q] <= vlast_q_next;
+        vprev_d_q[axis_q] <= vprev_d_next;
+        vprev_q_q[axis_q] <= vprev_q_next;
       end
     end
   end

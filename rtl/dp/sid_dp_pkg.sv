@@ -76,6 +76,9 @@ package sid_dp_pkg;
   localparam sid_dp_src_t SRC_ONTIME0 = 6'd56;
   localparam sid_dp_src_t SRC_ONTIME1 = 6'd57;
   localparam sid_dp_src_t SRC_ONTIME2 = 6'd58;
+  localparam sid_dp_src_t SRC_VPREV_D = 6'd59;
+  localparam sid_dp_src_t SRC_VPREV_Q = 6'd60;
+  localparam sid_dp_src_t SRC_SHARE = 6'd61;
 
   // codes below COEF_WORDS name the words of the bank being prepared in a preparation job
   localparam int BANK_INDEX_W = $clog2(COEF_WORDS);

@@ -27,6 +27,10 @@ module sid_dp_rom
   localparam sid_dp_src_t D_HD = 6'd24, D_YB = 6'd24;
   localparam sid_dp_src_t D_LD = 6'd25, D_W15L = 6'd25;
   localparam sid_dp_src_t D_AD = 6'd26, D_C2L = 6'd26;
+  localparam sid_dp_src_t D_DUQ = 6'd4, D_RQ = 6'd4;
+  localparam sid_dp_src_t D_SLQ = 6'd9;
+  localparam sid_dp_src_t D_DUD = 6'd10, D_RD = 6'd10;
+  localparam sid_dp_src_t D_SLD = 6'd15;
 
   // hysteresis-reference registers
   localparam sid_dp_src_t H_IB = 6'd0, H_MA = 6'd0, H_SQ = 6'd0;
@@ -177,6 +181,18 @@ module sid_dp_rom
         instr_o.d = R_R;
       end
 
+      // last voltage moved to P before U changes
+      9'd70: begin
+        instr_o = mac(SRC_VPREV_D, SRC_VLAST_D, B_CONST, K_ONE, SRC_ZERO, SH_WIDE);
+        instr_o.pred = PRED_HOLD_ALT;
+        instr_o.alt = SRC_VPREV_D;
+      end
+      9'd71: begin
+        instr_o = mac(SRC_VPREV_Q, SRC_VLAST_Q, B_CONST, K_ONE, SRC_ZERO, SH_WIDE);
+        instr_o.pred = PRED_HOLD_ALT;
+        instr_o.alt = SRC_VPREV_Q;
+      end
+
       // state scale k, exactly one inside the circle so that back-calculation stays idle
       9'd69: begin
         instr_o = mac(R_K, R_C2V, B_NORM, R_W15, SRC_ZERO, SH_WIDE);
@@ -221,137 +237,155 @@ module sid_dp_rom
       end
       9'd89: instr_o = control(CTL_REPORT);
 
-      // deadbeat: channels, speed, clarke and the voltage terms that need no current, at 1/8 scale
+      // deadbeat: the sample correction s (Ts/L) (U - P) added to the references, channels, speed,
+      // clarke and the voltage terms that need no current, at 1/8 scale
       PC_DEADBEAT + 9'd0: instr_o = mac(D_IB, SRC_SAMPLE1, B_PRM, 6'(PRM_GAIN0 + 1), SRC_ZERO, SH_SAMPLE);
-      PC_DEADBEAT + 9'd1: instr_o = mac(D_IA, SRC_SAMPLE0, B_PRM, 6'(PRM_GAIN0 + 0), SRC_ZERO, SH_SAMPLE);
-      PC_DEADBEAT + 9'd2: instr_o = mac(D_IC, SRC_SAMPLE2, B_PRM, 6'(PRM_GAIN0 + 2), SRC_ZERO, SH_SAMPLE);
-      PC_DEADBEAT + 9'd3: instr_o = mac(D_W, SRC_OMEGA, B_PRM, 6'(PRM_WSCALE), SRC_ZERO, SH_OMEGA);
-      PC_DEADBEAT + 9'd4: instr_o = msub(D_GD, SRC_VLAST_D, B_CONST, K_ONE, SRC_ZERO, SH_DB);
-      PC_DEADBEAT + 9'd5: instr_o = msub(D_GQ, SRC_VLAST_Q, B_CONST, K_ONE, SRC_ZERO, SH_DB);
+      PC_DEADBEAT + 9'd1: instr_o = msub(D_DUQ, SRC_VPREV_Q, B_CONST, K_ONE, SRC_VLAST_Q, SH_WIDE);
+      PC_DEADBEAT + 9'd2: instr_o = mac(D_SLQ, SRC_SHARE, B_COEF, 6'(COEF_TS_LQ), SRC_ZERO, SH_WIDE);
+      PC_DEADBEAT + 9'd3: instr_o = mac(D_IA, SRC_SAMPLE0, B_PRM, 6'(PRM_GAIN0 + 0), SRC_ZERO, SH_SAMPLE);
+      PC_DEADBEAT + 9'd4: instr_o = mac(D_IC, SRC_SAMPLE2, B_PRM, 6'(PRM_GAIN0 + 2), SRC_ZERO, SH_SAMPLE);
+      PC_DEADBEAT + 9'd5: instr_o = msub(D_DUD, SRC_VPREV_D, B_CONST, K_ONE, SRC_VLAST_D, SH_WIDE);
       PC_DEADBEAT + 9'd6: instr_o = mac(D_TB, D_IB, B_CONST, K_INV_SQRT3, SRC_ZERO, SH_WIDE);
-      PC_DEADBEAT + 9'd7: instr_o = mac(D_TA, D_IA, B_CONST, K_TWO_THIRDS, SRC_ZERO, SH_WIDE);
-      PC_DEADBEAT + 9'd8: instr_o = mac(D_SBC, D_IC, B_CONST, K_ONE, D_IB, SH_WIDE);
-      PC_DEADBEAT + 9'd9: instr_o = mac(D_WTS, D_W, B_PRM, 6'(PRM_TS), SRC_ZERO, SH_WIDE);
-      PC_DEADBEAT + 9'd10: instr_o = mac(D_WK, D_W, B_CONST, K_ONE, SRC_ZERO, SH_GAIN + 8'sd1);
-      PC_DEADBEAT + 9'd11: instr_o = mac(D_GD, SRC_VLAST_D, B_COEF, 6'(COEF_RTS_LD), D_GD, SH_DB);
-      PC_DEADBEAT + 9'd12: instr_o = msub(D_IBETA, D_IC, B_CONST, K_INV_SQRT3, D_TB, SH_WIDE);
-      PC_DEADBEAT + 9'd13: instr_o = mac(D_GQ, SRC_VLAST_Q, B_COEF, 6'(COEF_RTS_LQ), D_GQ, SH_DB);
-      PC_DEADBEAT + 9'd14: instr_o = msub(D_IALPHA, D_SBC, B_CONST, K_ONE_THIRD, D_TA, SH_WIDE);
+      PC_DEADBEAT + 9'd7: instr_o = mac(D_SLD, SRC_SHARE, B_COEF, 6'(COEF_TS_LD), SRC_ZERO, SH_WIDE);
+      PC_DEADBEAT + 9'd8: instr_o = mac(D_RQ, D_DUQ, B_NORM, D_SLQ, SRC_IQ_REF, SH_WIDE);
+      PC_DEADBEAT + 9'd9: instr_o = mac(D_W, SRC_OMEGA, B_PRM, 6'(PRM_WSCALE), SRC_ZERO, SH_OMEGA);
+      PC_DEADBEAT + 9'd10: instr_o = msub(D_GD, SRC_VLAST_D, B_CONST, K_ONE, SRC_ZERO, SH_DB);
+      PC_DEADBEAT + 9'd11: instr_o = mac(D_TA, D_IA, B_CONST, K_TWO_THIRDS, SRC_ZERO, SH_WIDE);
+      PC_DEADBEAT + 9'd12: instr_o = mac(D_SBC, D_IC, B_CONST, K_ONE, D_IB, SH_WIDE);
+      PC_DEADBEAT + 9'd13: instr_o = msub(D_IBETA, D_IC, B_CONST, K_INV_SQRT3, D_TB, SH_WIDE);
+      PC_DEADBEAT + 9'd14: instr_o = mac(D_RD, D_DUD, B_NORM, D_SLD, SRC_ID_REF, SH_WIDE);
+      PC_DEADBEAT + 9'd15: instr_o = msub(D_GQ, SRC_VLAST_Q, B_CONST, K_ONE, SRC_ZERO, SH_DB);
+      PC_DEADBEAT + 9'd16: instr_o = mac(D_WTS, D_W, B_PRM, 6'(PRM_TS), SRC_ZERO, SH_WIDE);
+      PC_DEADBEAT + 9'd17: instr_o = mac(D_WK, D_W, B_CONST, K_ONE, SRC_ZERO, SH_GAIN + 8'sd1);
+      PC_DEADBEAT + 9'd18: instr_o = mac(D_GD, SRC_VLAST_D, B_COEF, 6'(COEF_RTS_LD), D_GD, SH_DB);
+      PC_DEADBEAT + 9'd19: instr_o = msub(D_IALPHA, D_SBC, B_CONST, K_ONE_THIRD, D_TA, SH_WIDE);
 
-      // speed products exact to 32 bits, the cross-coupling gain w (2 - R Ts/Ld - R Ts/Lq) at
-      // 1/16, park with the references taken off the lower parts
-      PC_DEADBEAT + 9'd15: instr_o = mac(D_W2T, D_WTS, B_TRIG_HI, D_W, SRC_ZERO, SH_SPLIT);
-      PC_DEADBEAT + 9'd16: instr_o = msub(D_WQ, D_W, B_COEF, 6'(COEF_RTS_LQ), D_WK, SH_GAIN);
-      PC_DEADBEAT + 9'd17: instr_o = mac(D_GD, SRC_ID_REF, B_COEF, 6'(COEF_GD_LO), D_GD, SH_DB);
-      PC_DEADBEAT + 9'd18: begin
-        instr_o = mac(D_LQ, D_IBETA, B_TRIG_LO, SRC_COS_PARK, SRC_IQ_REF, SH_WIDE);
+      // park against the corrected references, so that the currents and their errors below are
+      // corrected; speed products exact to 32 bits and the cross-coupling gain w (2 - R Ts/Ld - R Ts/Lq)
+      // at 1/16
+      PC_DEADBEAT + 9'd20: begin
+        instr_o = mac(D_LQ, D_IBETA, B_TRIG_LO, SRC_COS_PARK, D_RQ, SH_WIDE);
         instr_o.neg_c = 1'b1;
       end
-      PC_DEADBEAT + 9'd19: instr_o = mac(D_HQ, D_IBETA, B_TRIG_HI, SRC_COS_PARK, SRC_ZERO, SH_WIDE);
-      PC_DEADBEAT + 9'd20: instr_o = mac(D_HD, D_IBETA, B_TRIG_HI, SRC_SIN_PARK, SRC_ZERO, SH_WIDE);
-      PC_DEADBEAT + 9'd21: begin
-        instr_o = mac(D_LD, D_IBETA, B_TRIG_LO, SRC_SIN_PARK, SRC_ID_REF, SH_WIDE);
+      PC_DEADBEAT + 9'd21: instr_o = mac(D_HQ, D_IBETA, B_TRIG_HI, SRC_COS_PARK, SRC_ZERO, SH_WIDE);
+      PC_DEADBEAT + 9'd22: instr_o = mac(D_GQ, SRC_VLAST_Q, B_COEF, 6'(COEF_RTS_LQ), D_GQ, SH_DB);
+      PC_DEADBEAT + 9'd23: instr_o = mac(D_W2T, D_WTS, B_TRIG_HI, D_W, SRC_ZERO, SH_SPLIT);
+      PC_DEADBEAT + 9'd24: instr_o = msub(D_WQ, D_W, B_COEF, 6'(COEF_RTS_LQ), D_WK, SH_GAIN);
+      PC_DEADBEAT + 9'd25: instr_o = mac(D_GD, SRC_ID_REF, B_COEF, 6'(COEF_GD_LO), D_GD, SH_DB);
+      PC_DEADBEAT + 9'd26: instr_o = mac(D_HD, D_IBETA, B_TRIG_HI, SRC_SIN_PARK, SRC_ZERO, SH_WIDE);
+      PC_DEADBEAT + 9'd27: begin
+        instr_o = mac(D_LD, D_IBETA, B_TRIG_LO, SRC_SIN_PARK, D_RD, SH_WIDE);
         instr_o.neg_c = 1'b1;
       end
-      PC_DEADBEAT + 9'd22: instr_o = mac(D_W2T, D_WTS, B_TRIG_LO, D_W, D_W2T, SH_SPLIT);
-      PC_DEADBEAT + 9'd23: instr_o = msub(D_WK, D_W, B_COEF, 6'(COEF_RTS_LD), D_WQ, SH_GAIN);
-      PC_DEADBEAT + 9'd24: instr_o = msub(D_LQ, D_IALPHA, B_TRIG_LO, SRC_SIN_PARK, D_LQ, SH_WIDE);
-      PC_DEADBEAT + 9'd25: instr_o = msub(D_HQ, D_IALPHA, B_TRIG_HI, SRC_SIN_PARK, D_HQ, SH_WIDE);
-      PC_DEADBEAT + 9'd26: instr_o = mac(D_HD, D_IALPHA, B_TRIG_HI, SRC_COS_PARK, D_HD, SH_WIDE);
-      PC_DEADBEAT + 9'd27: instr_o = mac(D_LD, D_IALPHA, B_TRIG_LO, SRC_COS_PARK, D_LD, SH_WIDE);
-      PC_DEADBEAT + 9'd28: instr_o = msub(D_GD, SRC_VLAST_Q, B_NORM, D_WTS, D_GD, SH_DB);
-      PC_DEADBEAT + 9'd29: instr_o = mac(D_GQ, SRC_IQ_REF, B_COEF, 6'(COEF_GQ_LO), D_GQ, SH_DB);
-      PC_DEADBEAT + 9'd30: instr_o = mac(D_AD, SRC_ONE, B_COEF, 6'(COEF_KA_D), SRC_ZERO, SH_WIDE);
-      PC_DEADBEAT + 9'd31: instr_o = mac(D_NEQ, D_HQ, B_CONST, K_ONE, D_LQ, SH_WIDE);
-      PC_DEADBEAT + 9'd32: instr_o = msub(D_BD, D_WK, B_PRM, 6'(PRM_LQ), SRC_ZERO, SH_GAIN_DB);
-      PC_DEADBEAT + 9'd33: instr_o = mac(D_NED, D_HD, B_CONST, K_ONE, D_LD, SH_WIDE);
-      PC_DEADBEAT + 9'd34: instr_o = mac(D_GD, D_W2T, B_PRM, 6'(PRM_PSI), D_GD, SH_DB);
-      PC_DEADBEAT + 9'd35: instr_o = mac(D_GQ, SRC_VLAST_D, B_NORM, D_WTS, D_GQ, SH_DB);
-      PC_DEADBEAT + 9'd36: instr_o = mac(D_AD, D_W2T, B_PRM, 6'(PRM_LD), D_AD, SH_WIDE);
-      PC_DEADBEAT + 9'd37: instr_o = mac(R_IQ, D_NEQ, B_CONST, K_ONE, SRC_IQ_REF, SH_WIDE);
-      PC_DEADBEAT + 9'd38: instr_o = mac(D_AQ, SRC_ONE, B_COEF, 6'(COEF_KA_Q), SRC_ZERO, SH_WIDE);
-      PC_DEADBEAT + 9'd39: instr_o = mac(R_ID, D_NED, B_CONST, K_ONE, SRC_ID_REF, SH_WIDE);
-      PC_DEADBEAT + 9'd40: instr_o = mac(D_BQ, D_WK, B_PRM, 6'(PRM_LD), SRC_ZERO, SH_GAIN_DB);
-      PC_DEADBEAT + 9'd41: instr_o = mac(D_GQ, D_WQ, B_PRM, 6'(PRM_PSI), D_GQ, SH_GAIN_DB);
+      PC_DEADBEAT + 9'd28: instr_o = msub(D_LQ, D_IALPHA, B_TRIG_LO, SRC_SIN_PARK, D_LQ, SH_WIDE);
+      PC_DEADBEAT + 9'd29: instr_o = msub(D_HQ, D_IALPHA, B_TRIG_HI, SRC_SIN_PARK, D_HQ, SH_WIDE);
+      PC_DEADBEAT + 9'd30: instr_o = mac(D_W2T, D_WTS, B_TRIG_LO, D_W, D_W2T, SH_SPLIT);
+      PC_DEADBEAT + 9'd31: instr_o = msub(D_WK, D_W, B_COEF, 6'(COEF_RTS_LD), D_WQ, SH_GAIN);
+      PC_DEADBEAT + 9'd32: instr_o = mac(D_HD, D_IALPHA, B_TRIG_HI, SRC_COS_PARK, D_HD, SH_WIDE);
+      PC_DEADBEAT + 9'd33: instr_o = mac(D_LD, D_IALPHA, B_TRIG_LO, SRC_COS_PARK, D_LD, SH_WIDE);
+      PC_DEADBEAT + 9'd34: instr_o = msub(D_GD, SRC_VLAST_Q, B_NORM, D_WTS, D_GD, SH_DB);
+      PC_DEADBEAT + 9'd35: instr_o = mac(D_GQ, SRC_IQ_REF, B_COEF, 6'(COEF_GQ_LO), D_GQ, SH_DB);
+      PC_DEADBEAT + 9'd36: instr_o = mac(D_NEQ, D_HQ, B_CONST, K_ONE, D_LQ, SH_WIDE);
+      PC_DEADBEAT + 9'd37: instr_o = mac(D_AD, SRC_ONE, B_COEF, 6'(COEF_KA_D), SRC_ZERO, SH_WIDE);
+      PC_DEADBEAT + 9'd38: instr_o = msub(D_BD, D_WK, B_PRM, 6'(PRM_LQ), SRC_ZERO, SH_GAIN_DB);
+      PC_DEADBEAT + 9'd39: instr_o = mac(D_NED, D_HD, B_CONST, K_ONE, D_LD, SH_WIDE);
+      PC_DEADBEAT + 9'd40: instr_o = mac(D_GD, D_W2T, B_PRM, 6'(PRM_PSI), D_GD, SH_DB);
+      PC_DEADBEAT + 9'd41: instr_o = mac(D_GQ, SRC_VLAST_D, B_NORM, D_WTS, D_GQ, SH_DB);
+      PC_DEADBEAT + 9'd42: instr_o = mac(R_IQ, D_NEQ, B_CONST, K_ONE, SRC_IQ_REF, SH_WIDE);
+      PC_DEADBEAT + 9'd43: instr_o = mac(D_AD, D_W2T, B_PRM, 6'(PRM_LD), D_AD, SH_WIDE);
+      PC_DEADBEAT + 9'd44: instr_o = mac(D_AQ, SRC_ONE, B_COEF, 6'(COEF_KA_Q), SRC_ZERO, SH_WIDE);
+      PC_DEADBEAT + 9'd45: instr_o = mac(R_ID, D_NED, B_CONST, K_ONE, SRC_ID_REF, SH_WIDE);
+      PC_DEADBEAT + 9'd46: instr_o = mac(D_BQ, D_WK, B_PRM, 6'(PRM_LD), SRC_ZERO, SH_GAIN_DB);
+      PC_DEADBEAT + 9'd47: instr_o = mac(D_GQ, D_WQ, B_PRM, 6'(PRM_PSI), D_GQ, SH_GAIN_DB);
 
       // deadbeat voltage in two sums per axis: the rounded gain on the exact difference and the
       // resistive terms, and the cross-coupling gain applied exactly in its upper and lower parts
-      PC_DEADBEAT + 9'd42: instr_o = msub(D_XD, D_NED, B_COEF, 6'(COEF_GD_HI), D_GD, SH_DB);
-      PC_DEADBEAT + 9'd43: instr_o = mac(D_YD, R_IQ, B_TRIG_HI, D_BD, SRC_ZERO, SH_SPLIT);
-      PC_DEADBEAT + 9'd44: begin
+      PC_DEADBEAT + 9'd48: instr_o = msub(D_XD, D_NED, B_COEF, 6'(COEF_GD_HI), D_GD, SH_DB);
+      PC_DEADBEAT + 9'd49: instr_o = mac(D_YD, R_IQ, B_TRIG_HI, D_BD, SRC_ZERO, SH_SPLIT);
+      PC_DEADBEAT + 9'd50: begin
         instr_o = mac(R_V, SRC_SAMPLE3, B_PRM, 6'(PRM_GAIN0 + 3), SRC_ZERO, SH_SAMPLE);
         instr_o.limit = LIMIT_MAX;
         instr_o.d = SRC_VDC_MIN;
         instr_o.flag = FLAG_VDC;
       end
-      PC_DEADBEAT + 9'd45: instr_o = mac(D_AQ, D_W2T, B_PRM, 6'(PRM_LQ), D_AQ, SH_WIDE);
-      PC_DEADBEAT + 9'd46: instr_o = mac(D_YQ, R_ID, B_TRIG_HI, D_BQ, SRC_ZERO, SH_SPLIT);
-      PC_DEADBEAT + 9'd47: instr_o = msub(D_XQ, D_NEQ, B_COEF, 6'(COEF_GQ_HI), D_GQ, SH_DB);
-      PC_DEADBEAT + 9'd48: instr_o = mac(D_XD, R_ID, B_NORM, D_AD, D_XD, SH_DB);
-      PC_DEADBEAT + 9'd49: instr_o = mac(D_YD, R_IQ, B_TRIG_LO, D_BD, D_YD, SH_SPLIT);
+      PC_DEADBEAT + 9'd51: instr_o = mac(D_AQ, D_W2T, B_PRM, 6'(PRM_LQ), D_AQ, SH_WIDE);
+      PC_DEADBEAT + 9'd52: instr_o = mac(D_YQ, R_ID, B_TRIG_HI, D_BQ, SRC_ZERO, SH_SPLIT);
+      PC_DEADBEAT + 9'd53: instr_o = msub(D_XQ, D_NEQ, B_COEF, 6'(COEF_GQ_HI), D_GQ, SH_DB);
+      PC_DEADBEAT + 9'd54: instr_o = mac(D_XD, R_ID, B_NORM, D_AD, D_XD, SH_DB);
+      PC_DEADBEAT + 9'd55: instr_o = mac(D_YD, R_IQ, B_TRIG_LO, D_BD, D_YD, SH_SPLIT);
 
-      // reciprocal of the dc link and the voltage limit
-      PC_DEADBEAT + 9'd50: instr_o = msub(D_RT, R_V, B_RECIP, R_V, SRC_TWO, SH_WIDE);
-      PC_DEADBEAT + 9'd51: instr_o = mac(D_LV, R_V, B_NORM, SRC_VLIMIT, SRC_ZERO, SH_WIDE);
-      PC_DEADBEAT + 9'd52: instr_o = mac(D_YQ, R_ID, B_TRIG_LO, D_BQ, D_YQ, SH_SPLIT);
-      PC_DEADBEAT + 9'd53: instr_o = mac(D_XQ, R_IQ, B_NORM, D_AQ, D_XQ, SH_DB);
-      PC_DEADBEAT + 9'd55: instr_o = mac(D_VD, D_YD, B_CONST, K_ONE, D_XD, SH_WIDE);
-      PC_DEADBEAT + 9'd56: instr_o = mac(D_RINV, D_RT, B_RECIP, R_V, SRC_ZERO, SH_WIDE);
-      PC_DEADBEAT + 9'd59: instr_o = mac(D_VQ, D_YQ, B_CONST, K_ONE, D_XQ, SH_WIDE);
+      // reciprocal of the dc link, the voltage limit, and the last voltage moved to P before U changes
+      PC_DEADBEAT + 9'd56: instr_o = msub(D_RT, R_V, B_RECIP, R_V, SRC_TWO, SH_WIDE);
+      PC_DEADBEAT + 9'd57: instr_o = mac(D_LV, R_V, B_NORM, SRC_VLIMIT, SRC_ZERO, SH_WIDE);
+      PC_DEADBEAT + 9'd58: instr_o = mac(D_YQ, R_ID, B_TRIG_LO, D_BQ, D_YQ, SH_SPLIT);
+      PC_DEADBEAT + 9'd59: instr_o = mac(D_XQ, R_IQ, B_NORM, D_AQ, D_XQ, SH_DB);
+      PC_DEADBEAT + 9'd60: begin
+        instr_o = mac(SRC_VPREV_D, SRC_VLAST_D, B_CONST, K_ONE, SRC_ZERO, SH_WIDE);
+        instr_o.pred = PRED_HOLD_ALT;
+        instr_o.alt = SRC_VPREV_D;
+      end
+      PC_DEADBEAT + 9'd61: instr_o = mac(D_VD, D_YD, B_CONST, K_ONE, D_XD, SH_WIDE);
+      PC_DEADBEAT + 9'd62: instr_o = mac(D_RINV, D_RT, B_RECIP, R_V, SRC_ZERO, SH_WIDE);
+      PC_DEADBEAT + 9'd63: begin
+        instr_o = mac(SRC_VPREV_Q, SRC_VLAST_Q, B_CONST, K_ONE, SRC_ZERO, SH_WIDE);
+        instr_o.pred = PRED_HOLD_ALT;
+        instr_o.alt = SRC_VPREV_Q;
+      end
+      PC_DEADBEAT + 9'd65: instr_o = mac(D_VQ, D_YQ, B_CONST, K_ONE, D_XQ, SH_WIDE);
 
       // magnitudes for a small and for a large voltage, exact rotation to alpha and beta, second
       // step of 1/V; the large magnitude is biased down by its rounding, so that it never wins the
       // limit below while the small one holds
-      PC_DEADBEAT + 9'd61: begin
+      PC_DEADBEAT + 9'd67: begin
         instr_o = mac(D_SQL, D_VD, B_NORM, D_VD, SRC_SQ_MIN, SH_DB_SQUARE_LARGE);
         instr_o.neg_c = 1'b1;
       end
-      PC_DEADBEAT + 9'd62: instr_o = msub(D_RT, R_V, B_NORM, D_RINV, SRC_TWO, SH_WIDE);
-      PC_DEADBEAT + 9'd63: instr_o = mac(D_SQ, D_VD, B_NORM, D_VD, SRC_ZERO, SH_DB_SQUARE);
-      PC_DEADBEAT + 9'd64: instr_o = mac(D_YA, D_VD, B_TRIG_HI, SRC_COS_OUT, SRC_ZERO, SH_WIDE);
-      PC_DEADBEAT + 9'd65: instr_o = mac(D_YB, D_VD, B_TRIG_HI, SRC_SIN_OUT, SRC_ZERO, SH_WIDE);
-      PC_DEADBEAT + 9'd67: begin
+      PC_DEADBEAT + 9'd68: instr_o = msub(D_RT, R_V, B_NORM, D_RINV, SRC_TWO, SH_WIDE);
+      PC_DEADBEAT + 9'd69: instr_o = mac(D_SQ, D_VD, B_NORM, D_VD, SRC_ZERO, SH_DB_SQUARE);
+      PC_DEADBEAT + 9'd70: instr_o = mac(D_YA, D_VD, B_TRIG_HI, SRC_COS_OUT, SRC_ZERO, SH_WIDE);
+      PC_DEADBEAT + 9'd71: instr_o = mac(D_YB, D_VD, B_TRIG_HI, SRC_SIN_OUT, SRC_ZERO, SH_WIDE);
+      PC_DEADBEAT + 9'd73: begin
         instr_o = mac(D_SQL, D_VQ, B_NORM, D_VQ, D_SQL, SH_DB_SQUARE_LARGE);
         instr_o.limit = LIMIT_MAX;
         instr_o.d = SRC_SQ_MIN;
       end
-      PC_DEADBEAT + 9'd68: instr_o = mac(D_RINV, D_RT, B_NORM, D_RINV, SRC_ZERO, SH_WIDE);
-      PC_DEADBEAT + 9'd69: begin
+      PC_DEADBEAT + 9'd74: instr_o = mac(D_RINV, D_RT, B_NORM, D_RINV, SRC_ZERO, SH_WIDE);
+      PC_DEADBEAT + 9'd75: begin
         instr_o = mac(D_SQ, D_VQ, B_NORM, D_VQ, D_SQ, SH_DB_SQUARE);
         instr_o.limit = LIMIT_MAX;
         instr_o.d = SRC_SQ_MIN;
       end
-      PC_DEADBEAT + 9'd70: instr_o = mac(D_YA, D_VD, B_TRIG_LO, SRC_COS_OUT, D_YA, SH_WIDE);
-      PC_DEADBEAT + 9'd71: instr_o = mac(D_YB, D_VD, B_TRIG_LO, SRC_SIN_OUT, D_YB, SH_WIDE);
+      PC_DEADBEAT + 9'd76: instr_o = mac(D_YA, D_VD, B_TRIG_LO, SRC_COS_OUT, D_YA, SH_WIDE);
+      PC_DEADBEAT + 9'd77: instr_o = mac(D_YB, D_VD, B_TRIG_LO, SRC_SIN_OUT, D_YB, SH_WIDE);
 
       // circular limit on both magnitudes, the smaller scale wins
-      PC_DEADBEAT + 9'd73: instr_o = msub(D_W15L, D_SQL, B_RSQRT_SQ, D_SQL, SRC_THREE_HALVES, SH_HALF);
-      PC_DEADBEAT + 9'd74: instr_o = mac(D_C2L, SRC_VLIMIT, B_RSQRT, D_SQL, SRC_ZERO, SH_DB_ROOT_LARGE);
-      PC_DEADBEAT + 9'd75: instr_o = msub(D_W15, D_SQ, B_RSQRT_SQ, D_SQ, SRC_THREE_HALVES, SH_HALF);
-      PC_DEADBEAT + 9'd76: instr_o = mac(D_C2, SRC_VLIMIT, B_RSQRT, D_SQ, SRC_ZERO, SH_ROOT);
-      PC_DEADBEAT + 9'd77: instr_o = msub(D_YA, D_VQ, B_TRIG_HI, SRC_SIN_OUT, D_YA, SH_WIDE);
-      PC_DEADBEAT + 9'd78: instr_o = mac(D_YB, D_VQ, B_TRIG_HI, SRC_COS_OUT, D_YB, SH_WIDE);
-      PC_DEADBEAT + 9'd79: instr_o = mac(D_C2VL, D_LV, B_RSQRT, D_SQL, SRC_ZERO, SH_DB_ROOT_LARGE);
-      PC_DEADBEAT + 9'd80: begin
+      PC_DEADBEAT + 9'd79: instr_o = msub(D_W15L, D_SQL, B_RSQRT_SQ, D_SQL, SRC_THREE_HALVES, SH_HALF);
+      PC_DEADBEAT + 9'd80: instr_o = mac(D_C2L, SRC_VLIMIT, B_RSQRT, D_SQL, SRC_ZERO, SH_DB_ROOT_LARGE);
+      PC_DEADBEAT + 9'd81: instr_o = msub(D_W15, D_SQ, B_RSQRT_SQ, D_SQ, SRC_THREE_HALVES, SH_HALF);
+      PC_DEADBEAT + 9'd82: instr_o = mac(D_C2, SRC_VLIMIT, B_RSQRT, D_SQ, SRC_ZERO, SH_ROOT);
+      PC_DEADBEAT + 9'd83: instr_o = msub(D_YA, D_VQ, B_TRIG_HI, SRC_SIN_OUT, D_YA, SH_WIDE);
+      PC_DEADBEAT + 9'd84: instr_o = mac(D_YB, D_VQ, B_TRIG_HI, SRC_COS_OUT, D_YB, SH_WIDE);
+      PC_DEADBEAT + 9'd85: instr_o = mac(D_C2VL, D_LV, B_RSQRT, D_SQL, SRC_ZERO, SH_DB_ROOT_LARGE);
+      PC_DEADBEAT + 9'd86: begin
         instr_o = mac(D_KRL, D_C2L, B_NORM, D_W15L, SRC_ZERO, SH_WIDE);
         instr_o.limit = LIMIT_MIN;
         instr_o.d = D_RINV;
       end
-      PC_DEADBEAT + 9'd81: instr_o = mac(D_C2V, D_LV, B_RSQRT, D_SQ, SRC_ZERO, SH_ROOT);
-      PC_DEADBEAT + 9'd83: instr_o = msub(D_YA, D_VQ, B_TRIG_LO, SRC_SIN_OUT, D_YA, SH_WIDE);
-      PC_DEADBEAT + 9'd84: instr_o = mac(D_YB, D_VQ, B_TRIG_LO, SRC_COS_OUT, D_YB, SH_WIDE);
-      PC_DEADBEAT + 9'd85: begin
+      PC_DEADBEAT + 9'd87: instr_o = mac(D_C2V, D_LV, B_RSQRT, D_SQ, SRC_ZERO, SH_ROOT);
+      PC_DEADBEAT + 9'd89: instr_o = msub(D_YA, D_VQ, B_TRIG_LO, SRC_SIN_OUT, D_YA, SH_WIDE);
+      PC_DEADBEAT + 9'd90: instr_o = mac(D_YB, D_VQ, B_TRIG_LO, SRC_COS_OUT, D_YB, SH_WIDE);
+      PC_DEADBEAT + 9'd91: begin
         instr_o = mac(D_KL, D_C2VL, B_NORM, D_W15L, SRC_ZERO, SH_WIDE);
         instr_o.limit = LIMIT_MIN;
         instr_o.d = SRC_ONE;
         instr_o.flag = FLAG_LIMIT;
       end
-      PC_DEADBEAT + 9'd86: begin
+      PC_DEADBEAT + 9'd92: begin
         instr_o = mac(D_KR, D_C2, B_NORM, D_W15, SRC_ZERO, SH_WIDE);
         instr_o.limit = LIMIT_MIN;
         instr_o.d = D_KRL;
       end
-      PC_DEADBEAT + 9'd91: begin
+      PC_DEADBEAT + 9'd97: begin
         instr_o = mac(D_K, D_C2V, B_NORM, D_W15, SRC_ZERO, SH_WIDE);
         instr_o.limit = LIMIT_MIN;
         instr_o.d = D_KL;
@@ -360,26 +394,26 @@ module sid_dp_rom
 
       // outputs back to full scale; the reported and the last voltage take k / V and k in two exact
       // parts, because the next prediction repeats any error in U
-      PC_DEADBEAT + 9'd92: instr_o = mac(R_VA, D_YA, B_NORM, D_KR, SRC_ZERO, SH_DB_UP);
-      PC_DEADBEAT + 9'd93: instr_o = mac(R_VB, D_YB, B_NORM, D_KR, SRC_ZERO, SH_DB_UP);
-      PC_DEADBEAT + 9'd94: instr_o = mac(D_MD, D_VD, B_TRIG_HI, D_KR, SRC_ZERO, SH_SPLIT_UP);
-      PC_DEADBEAT + 9'd95: instr_o = mac(D_MQ, D_VQ, B_TRIG_HI, D_KR, SRC_ZERO, SH_SPLIT_UP);
-      PC_DEADBEAT + 9'd97: instr_o = mac(D_UD, D_VD, B_TRIG_HI, D_K, SRC_ZERO, SH_SPLIT_UP);
-      PC_DEADBEAT + 9'd98: instr_o = mac(D_UQ, D_VQ, B_TRIG_HI, D_K, SRC_ZERO, SH_SPLIT_UP);
-      PC_DEADBEAT + 9'd99: instr_o = control(CTL_EMIT);
-      PC_DEADBEAT + 9'd100: instr_o = mac(R_MLD, D_VD, B_TRIG_LO, D_KR, D_MD, SH_SPLIT_UP);
-      PC_DEADBEAT + 9'd101: instr_o = mac(R_MLQ, D_VQ, B_TRIG_LO, D_KR, D_MQ, SH_SPLIT_UP);
-      PC_DEADBEAT + 9'd103: begin
+      PC_DEADBEAT + 9'd98: instr_o = mac(R_VA, D_YA, B_NORM, D_KR, SRC_ZERO, SH_DB_UP);
+      PC_DEADBEAT + 9'd99: instr_o = mac(R_VB, D_YB, B_NORM, D_KR, SRC_ZERO, SH_DB_UP);
+      PC_DEADBEAT + 9'd100: instr_o = mac(D_MD, D_VD, B_TRIG_HI, D_KR, SRC_ZERO, SH_SPLIT_UP);
+      PC_DEADBEAT + 9'd101: instr_o = mac(D_MQ, D_VQ, B_TRIG_HI, D_KR, SRC_ZERO, SH_SPLIT_UP);
+      PC_DEADBEAT + 9'd103: instr_o = mac(D_UD, D_VD, B_TRIG_HI, D_K, SRC_ZERO, SH_SPLIT_UP);
+      PC_DEADBEAT + 9'd104: instr_o = mac(D_UQ, D_VQ, B_TRIG_HI, D_K, SRC_ZERO, SH_SPLIT_UP);
+      PC_DEADBEAT + 9'd105: instr_o = control(CTL_EMIT);
+      PC_DEADBEAT + 9'd106: instr_o = mac(R_MLD, D_VD, B_TRIG_LO, D_KR, D_MD, SH_SPLIT_UP);
+      PC_DEADBEAT + 9'd107: instr_o = mac(R_MLQ, D_VQ, B_TRIG_LO, D_KR, D_MQ, SH_SPLIT_UP);
+      PC_DEADBEAT + 9'd109: begin
         instr_o = mac(SRC_VLAST_D, D_VD, B_TRIG_LO, D_K, D_UD, SH_SPLIT_UP);
         instr_o.pred = PRED_HOLD_ALT;
         instr_o.alt = SRC_VLAST_D;
       end
-      PC_DEADBEAT + 9'd104: begin
+      PC_DEADBEAT + 9'd110: begin
         instr_o = mac(SRC_VLAST_Q, D_VQ, B_TRIG_LO, D_K, D_UQ, SH_SPLIT_UP);
         instr_o.pred = PRED_HOLD_ALT;
         instr_o.alt = SRC_VLAST_Q;
       end
-      PC_DEADBEAT + 9'd109: instr_o = control(CTL_REPORT);
+      PC_DEADBEAT + 9'd115: instr_o = control(CTL_REPORT);
 
       // hysteresis reference: channels and measured duties, clarke
       PC_HYST + 9'd0: instr_o = mac(H_IB, SRC_SAMPLE1, B_PRM, 6'(PRM_GAIN0 + 1), SRC_ZERO, SH_SAMPLE);
@@ -449,6 +483,18 @@ module sid_dp_rom
       PC_HYST + 9'd44: instr_o = mac(H_UQ, R_ID, B_TRIG_LO, H_WLD, H_UQ, SH_SPLIT);
       PC_HYST + 9'd49: instr_o = mac(H_UD, H_YD, B_CONST, K_ONE, H_UD, SH_WIDE);
       PC_HYST + 9'd50: instr_o = mac(H_UQ, H_YQ, B_CONST, K_ONE, H_UQ, SH_WIDE);
+
+      // measured voltage in per unit as P
+      PC_HYST + 9'd53: begin
+        instr_o = mac(SRC_VPREV_D, R_MLD, B_NORM, R_V, SRC_ZERO, SH_WIDE);
+        instr_o.pred = PRED_HOLD_ALT;
+        instr_o.alt = SRC_VPREV_D;
+      end
+      PC_HYST + 9'd54: begin
+        instr_o = mac(SRC_VPREV_Q, R_MLQ, B_NORM, R_V, SRC_ZERO, SH_WIDE);
+        instr_o.pred = PRED_HOLD_ALT;
+        instr_o.alt = SRC_VPREV_Q;
+      end
 
       // magnitude and rotation of the hold voltage
       PC_HYST + 9'd55: instr_o = mac(H_SQ, H_UD, B_NORM, H_UD, SRC_ZERO, SH_SQUARE);
