@@ -1430,7 +1430,8 @@ Ports
      - datapath enable, park stop and parked state; drives ``dp_request``
    * - ``events``
      - ``sid_event_if.sched``
-     - ``job_event``, ``deadline`` and ``compares_ready`` per axis
+     - ``job_event``, ``job_apply``, ``deadline`` and ``compares_ready`` per axis; drives
+       ``apply_next``
    * - ``sample``
      - ``sid_sample_if.sched``
      - filter samples with settled and fault flags
@@ -1615,20 +1616,29 @@ re-preparations (below) go first, and then the lowest axis number.
 
 Once the chunks have all been issued, the set is applied by a one-cycle pulse on ``cfg.apply[n]``, in
 a cycle after one in which ``job.busy`` and ``job.issue`` were low, so no chunk or job is running when
-the active set changes. With the apply pulse in cycle t, the active-bank bit takes its new value in
-cycle t+2 together with the host's copy of the shadow set, so law, gains and derived coefficients
-change at the same clock edge:
+the active set changes. ``events.apply_next[n]`` is high while a set is ready to be applied: its
+commit is pending and not yet applied, every chunk has been issued and the coefficients of the axis
+are valid. The modulator samples it before each carrier point and returns it with the job event as
+``events.job_apply[n]`` (see Modulator, Events). A trigger with ``job_apply[n]`` high arms the axis,
+and the arming ends with the apply, with a later trigger with ``job_apply[n]`` low, or when the set is
+no longer ready (a host reset drops the commit). With the apply pulse in cycle t, the active-bank bit
+takes its new value in cycle t+2 together with the host's copy of the shadow set, so law, gains and
+derived coefficients change at the same clock edge:
 
-* With a job. When slot n is picked and none of the reasons below holds, the scheduler pulses apply
-  instead of issuing. The host copies the shadow set in the following cycle, so the active set is new
+* With a job. When slot n is picked, the axis is armed and none of the reasons below holds, the
+  scheduler pulses apply instead of issuing. A slot of an axis that is not armed is issued with the
+  active set. The host copies the shadow set in the following cycle, so the active set is new
   two cycles after the apply pulse. With apply in cycle t, no job is picked in cycles t and t+1, and in
   cycle t+2 only slot n may be picked, so the job of axis n is issued in cycle t+3 and is the first job
   computed with the new set, its ``law`` included. The reservation holds until that issue. If slot n is
   no longer ready in cycle t+2 (a refill), the reservation ends without a pick in that cycle, and the
   next job of axis n uses the new set.
-* Without a job. When the axis is disabled, ``trip.tripped[n]`` is high, the block is parked, or the
-  current run of events without an issued job is not zero, apply pulses in the cycle after the
-  condition is seen. No slot is picked in the cycle of apply and the cycle after.
+* Without a job. When the axis is disabled, ``trip.tripped[n]`` is high or the block is parked, or
+  when the axis is armed and the current run of events without an issued job is not zero, apply
+  pulses in the cycle after the condition is seen. An armed slot that is skipped therefore gives the
+  apply before the next job event, and one that is refilled gives it just after the refill, whose
+  event is marked too. The law of a job thus changes after its carrier point only while the gates
+  are off or held by protection. No slot is picked in the cycle of apply and the cycle after.
 
 ``cfg.commit_pending[n]`` is ignored in the cycle of apply and the cycle after, while the host clears it.
 A commit that is dropped while it is prepared (a host reset) ends its sequence, and the next commit
@@ -1647,12 +1657,13 @@ time is prepared after the re-preparation of its axis.
 Integrator flags
 ----------------
 
-``job.hold`` is ``trip.override[n]``. ``job.init`` is set on a control job without hold when the axis has
-an init request, or when the job's law is ``LAW_PI`` and the law of the active set in the previous cycle
-was not (a law change to PI by apply). An init request is raised by ``trip.released[n]``, by a rising
-``cfg.axis_enable[n]``, by the fall of ``pm.parked`` and in every cycle of ``trip.override[n]``. It is
-cleared by the issue of a control job of the axis without hold. Jobs with hold therefore carry no init,
-and the first job after the override ends carries it.
+``job.hold`` is ``trip.override[n]``. ``job.init`` is set on a control job without hold when the axis
+has an init request, or when the job's law is ``LAW_PI`` and the law of the active set in the previous
+cycle was not (a law change to PI by apply). An init request is raised by ``trip.released[n]``, by a
+rising ``cfg.axis_enable[n]``, by the fall of ``pm.parked``, in every cycle of ``trip.override[n]``,
+and in the cycle in which the active law changes to ``LAW_PI``, so the first PI job after an apply
+without a job carries init too. It is cleared by the issue of a control job of the axis without hold.
+Jobs with hold therefore carry no init, and the first job after the override ends carries it.
 
 ``job.restart`` marks the first job after an outage, in which the gates were off: it is set on a job
 with ``init`` when the axis has a restart request. A restart request is raised by the same causes as an
@@ -1956,8 +1967,8 @@ The datapath latches every job field in the issue cycle. Counting the issue cycl
      - preparation chunk
    * - ``job.busy`` high
      - cycles 1 to 92
-     - cycles 1 to 112
-     - cycles 1 to 56
+     - cycles 1 to 118
+     - cycles 1 to 91
      - cycles 1 to 16
    * - first read of the parameter set
      - cycle 2
@@ -1966,13 +1977,13 @@ The datapath latches every job field in the issue cycle. Counting the issue cycl
      - cycle 2
    * - ``vref.valid[axis]`` (not when ``job.hold`` is set)
      - cycle 84
-     - cycle 102
-     - cycle 26
+     - cycle 108
+     - cycle 90
      - \-
    * - ``job.done``, ``rec.valid`` and STATUS update
      - cycle 92
-     - cycle 112
-     - cycle 56
+     - cycle 118
+     - cycle 91
      - cycle 16 (no record, no STATUS update)
 
 ``done`` pulses in the last cycle in which ``busy`` is high, so the next job can issue in the cycle
@@ -1985,21 +1996,25 @@ with ``job.chunk`` of PREP_CHUNKS or more writes nothing and completes like a ch
 Job flags
 ---------
 
-The state of an axis consists of the integrators I_d, I_q and the last applied voltage U_d, U_q, in
-per unit. ``job.restart``, ``job.init`` and ``job.hold`` of a control job act on it as follows.
+The state of an axis consists of the integrators I_d, I_q, the last applied voltage U_d, U_q and the
+voltage applied before it, P_d, P_q, all in per unit. Reset sets every state of every axis to zero.
+``job.restart``, ``job.init`` and ``job.hold`` of a control job act on it as follows.
 
-* ``restart``: I and U of the axis are set to zero before the program reads them, in every law. The job
+* ``restart``: I, U and P of the axis are set to zero before the program reads them, in every law. The job
   is then computed as a job from rest. A restart job of the PI law is not a preload job, even with
   ``init`` set, so its output is the proportional and feedforward part with zero integrators.
 * ``init`` without ``restart``: under the PI law the job is a preload job (PI step 8). The deadbeat and
   hysteresis-reference programs ignore it, because they use U as it is.
 * ``hold``: under the PI law the job is a preload job that leaves the integrators at the preload. In
-  every law a hold job leaves U unchanged and gives no ``vref.valid``, while its record and STATUS
-  update are made.
+  every law a hold job leaves U and P unchanged and gives no ``vref.valid``, while its record and
+  STATUS update are made.
 
-A law change therefore needs no work in the datapath beyond the flags. The deadbeat and
-hysteresis-reference programs write U like the PI program, so a change to PI (with ``init``) starts
-from the voltage applied under the previous law, and a change to deadbeat predicts with it.
+A law change therefore needs no work in the datapath beyond the flags. The PI and deadbeat programs
+write the U they read to P and the limited voltage to U. The hysteresis-reference program writes the
+measured voltage to P and its hold voltage to U (see Hysteresis reference), which the modulator
+applies in the changeover to a compare law. A change to PI
+(with ``init``) therefore starts from the voltage that is applied when its first output loads, and a
+change to deadbeat predicts with it.
 
 Number formats and parameters
 -----------------------------
@@ -2025,8 +2040,9 @@ by 2^15.
      - carrier period P in cycles (preparation)
    * - 3
      - ``PRM_VLIMIT``
-     - [15:0] Q1.15
-     - radius L of the voltage circle, fraction of the DC-link voltage, 0 < L < 1
+     - [15:0] Q1.15, [31:16] unsigned
+     - [15:0] radius L of the voltage circle, fraction of the DC-link voltage, 0 < L < 1; [31:16]
+       filter share s of the deadbeat law, s = field / 65536
    * - 4 to 7
      - ``PRM_GAIN0`` + c
      - coefficient
@@ -2220,7 +2236,8 @@ job. A job with ``job.restart`` set first clears I and U of the axis (see Job fl
 13. Integrators, by back-calculation: I_d = I_d + Ki_d e_d + Kb (v'_d - v_d) and
     I_q = I_q + Ki_q e_q + Kb (v'_q - v_q). A hold job skips this step, so its integrators keep the
     preload of step 8.
-14. Last voltage: U_d = v'_d, U_q = v'_q, except in a hold job, which leaves U unchanged.
+14. Last voltage: P_d = U_d and P_q = U_q with the U read by the job, then U_d = v'_d, U_q = v'_q,
+    except in a hold job, which leaves U and P unchanged.
 
 The integrators and voltages are values in per unit; the limit and the outputs are fractions of the
 DC-link voltage. The preload makes the first output of an init job equal the last applied voltage
@@ -2254,27 +2271,64 @@ that (the predictive controller of the current-controllers review, recast for a 
 with one-step delay compensation). With the job's inputs and the state of the axis as in the PI law,
 and R, Ld, Lq, psi, Ts and W from the active set, it computes:
 
-1. Channels, DC-link guard, Clarke and Park: PI steps 1 to 4, giving V, i_d and i_q.
+1. Channels, DC-link guard, Clarke and Park: PI steps 1 to 4, giving V and the sampled currents
+   i_sd and i_sq.
 2. Speed: w = W x omega. ``ff_enable`` is ignored.
-3. Prediction, with U the last applied voltage of the axis (zero after ``restart``):
+3. Sample correction, with U the last applied voltage of the axis, P the voltage applied before it
+   (both zero after ``restart``) and s the filter share of ``PRM_VLIMIT``:
+
+   i_d = i_sd - s (Ts / Ld) (U_d - P_d)
+
+   i_q = i_sq - s (Ts / Lq) (U_q - P_q)
+
+4. Prediction:
 
    i_d1 = i_d + (Ts / Ld) (U_d - R i_d + w Lq i_q)
 
    i_q1 = i_q + (Ts / Lq) (U_q - R i_q - w Ld i_d - w psi)
 
-4. Voltage:
+5. Voltage:
 
    v_d = R i_d1 - w Lq i_q1 + (Ld / Ts) (id_ref - i_d1)
 
    v_q = R i_q1 + w Ld i_d1 + w psi + (Lq / Ts) (iq_ref - i_q1)
 
-5. Normalization, circular limit and inverse Park: PI steps 10 to 12, giving k, m'_d, m'_q, v_alpha and
+6. Normalization, circular limit and inverse Park: PI steps 10 to 12, giving k, m'_d, m'_q, v_alpha and
    v_beta.
-6. Last voltage: U_d = v'_d, U_q = v'_q, except in a hold job, which leaves U unchanged.
+7. Last voltage: P_d = U_d and P_q = U_q with the U read by the job, then U_d = v'_d, U_q = v'_q,
+   except in a hold job, which leaves U and P unchanged.
 
 U is the limited voltage, so the prediction of the next job uses the voltage that is really applied
-when the circle limits. A model follows the steps in double precision with the parameter words' exact
-values. The program evaluates the same law in an equal form that uses the derived coefficients of the
+when the circle limits. After a hysteresis-reference job, U is its hold voltage and P the measured
+voltage. Inside the circle, step 4 then gives i_d1 = i_d and i_q1 = i_q for the
+currents of that job.
+
+Step 3 removes the error that the sample filter makes when the voltage changes. With the event delay
+E equal to the group delay of the filter, each sample is the filter's average over a window centred
+on its carrier point, and the new compares load at that point. The slope of each current changes
+there by (Ts / L) (U - P) per sample interval, because the resistive, cross-coupling and back-EMF
+parts of the slope are continuous. A slope change at the centre of the window moves the sample by the
+change times M, the half first moment of the filter's impulse response (the sum of h(t) |t| over the
+window, divided by two, with h normalized to a sum of one). The share is s = M / N, N the sample
+interval in cycles. For a sinc3 filter with oversampling ratio OSR and bit clock divider D, M is
+13 OSR D / 64 cycles, within 1/OSR^2 relative, so
+
+   s = 13 OSR D / (64 N)
+
+For the setup of the top-level testbench (OSR 50, divider 20, N = 2000), s is 0.1015625, field 6656. A field of 0
+turns the correction off. Another filter or event delay needs its own s, and a window that is not
+centred on the carrier point leaves an error that step 3 does not model. Step 3 models the mean
+slope only. The switching ripple of the phase currents is averaged out only by a window of whole
+carrier periods, and the top-level setup's window of 1.5 periods passes a part of it that changes
+with the duties, so a step can still be off by a few percent of its size after the second sample. U and P are in the dq frames
+of their own jobs, and the rotation between those frames over one interval is neglected, so the
+correction is off by about s (Ts / L) w Ts |P| at speed, w Ts being the electrical angle of one
+interval.
+
+A model follows the steps in double precision with the parameter words' exact values. The program
+forms s Ts / Ld and s Ts / Lq from s and words 0 and 1 of the job's bank, rounds each to an 18-bit
+mantissa, multiplies it by U - P formed at 32 bits, and adds the product to id_ref or iq_ref before
+the Park sums, so that id_ref - i_d and iq_ref - i_q stay exact at 32 bits. The program evaluates the same law in an equal form that uses the derived coefficients of the
 job's bank: the gains Ld / Ts and Lq / Ts multiply only id_ref - i_d and iq_ref - i_q, formed at 32 bits,
 and each gain is applied as the rounded word plus its remainder (words 2 to 5), so the prediction's
 rounding is not amplified by the gains. The cross-coupling is computed exactly. The program forms
@@ -2294,22 +2348,23 @@ every error in U returns in the next job's voltage with a gain close to one.
 
 i_d, i_q, vd and vq (m'_d and m'_q) and v_alpha and v_beta are within 2 LSB of Q1.15 of the model when
 the bank holds the prepared words of the active set, the parameters lie in the ranges of the
-preparation program, L V >= 1/8, the channel values, U, w and the products of step 3 stay inside
-(-32, 32) per unit, and v_d, v_q, every partial sum of step 4, the terms 2 w Ld i_d and 2 w Lq i_q and
+preparation program, L V >= 1/8, the channel values, U, P, U - P, w and the products of steps 3 and 4
+stay inside (-32, 32) per unit, and v_d, v_q, every partial sum of step 5, the terms 2 w Ld i_d and 2 w Lq i_q and
 the cross-coupling gains w Ld K and w Lq K stay inside (-256, 256). It holds over the whole speed
 range, field weakening at a low DC link included, whatever the cross-coupling voltages are against V.
 Outside these conditions results saturate or lose accuracy and are not held to the model. The bound
-is for one job from the same U. A model that keeps its own U over a run of jobs inside the circle adds the design's rounding of each job to the next, with a gain close to one, while a job on
+is for one job from the same U and P. A model that keeps its own U and P over a run of jobs inside the circle adds the design's rounding of each job to the next, with a gain close to one, while a job on
 the circle scales the difference by k and a restart clears it.
 
 Hysteresis reference
 --------------------
 
-Under the hysteresis laws the current loop is closed by the hysteresis path of the axis, and the
-datapath supplies its references and keeps the state that a change to another law starts from. With
-the job's inputs as in the PI law, the on-time counts t_k = ``sw.ontime[axis][k]`` of phases k = 0 to 2
-taken in the issue cycle, K_h from ``PRM_HYST_SCALE`` and 1/N from word 13 of the job's bank, the
-program computes:
+Under the hysteresis laws the current loop is closed by the hysteresis path of the axis. The datapath
+supplies its references, reports the voltage measured over the last sample interval, and keeps the
+hold voltage that a change to PI or deadbeat starts from. With the job's inputs as in the PI law, the
+on-time counts t_k = ``sw.ontime[axis][k]`` of phases k = 0 to 2 taken in the issue cycle, K_h from
+``PRM_HYST_SCALE``, 1/N from word 13 of the job's bank, and R, Ld, Lq, psi and W from the active set,
+the program computes:
 
 1. Channels, DC-link guard, Clarke and Park: PI steps 1 to 4, giving V, i_d and i_q.
 2. References in alpha and beta with the ``PAIR_OUT`` pair: r_alpha = id_ref cos_o - iq_ref sin_o,
@@ -2317,17 +2372,55 @@ program computes:
 3. Comparator counts: i_alpha_ref = floor(K_h r_alpha + 1/2) and i_beta_ref = floor(K_h r_beta + 1/2),
    saturated to the signed 18-bit range [-131072, 131071].
 4. Duties of the last sample interval: d_k = t_k / N.
-5. Applied voltage as a fraction of V, by the Clarke constants of PI step 3: m_alpha = c1 d_0 - c2 (d_1
-   + d_2), m_beta = c3 (d_1 - d_2). The common part of the three duties drops out, as it does at the
-   motor.
+5. Measured voltage as a fraction of V, by the Clarke constants of PI step 3: m_alpha = c1 d_0 - c2
+   (d_1 + d_2), m_beta = c3 (d_1 - d_2). The common part of the three duties drops out, as it does at
+   the motor.
 6. Park with the ``PAIR_PARK`` pair: m_d = m_alpha cos_p + m_beta sin_p, m_q = m_beta cos_p - m_alpha
    sin_p.
-7. Last voltage: U_d = V m_d, U_q = V m_q, except in a hold job, which leaves U unchanged.
+7. Speed: w = W x omega. ``ff_enable`` is ignored.
+8. Hold voltage, the steady voltage of the machine at the present currents:
+
+   u_d = R i_d - w Lq i_q
+
+   u_q = R i_q + w Ld i_d + w psi
+
+9. Normalization, circular limit and inverse Park: PI steps 10 to 12 applied to v_d = u_d and
+   v_q = u_q, giving k, the limited hold voltage u'_d = k u_d, u'_q = k u_q, and h_alpha and h_beta,
+   its inverse Park with the ``PAIR_OUT`` pair as a fraction of V.
+10. Last voltage: P_d = V m_d and P_q = V m_q, the measured voltage in per unit, and U_d = u'_d,
+    U_q = u'_q, except in a hold job, which leaves U and P unchanged.
 
 ``vref.valid[n]`` carries i_alpha_ref and i_beta_ref with ``vref.law[n]`` = ``job.law``, and
-``vref.v_alpha[n]`` and ``vref.v_beta[n]`` carry m_alpha and m_beta. The reported voltages vd and vq are
-m_d and m_q, and the limit flag is zero. i_alpha_ref and i_beta_ref are within 1 count of the model
-while K_h r_alpha and K_h r_beta stay inside the 18-bit range, and the Q1.15 outputs within 2 LSB, for 64 <= P and t_k <= N.
+``vref.v_alpha[n]`` and ``vref.v_beta[n]`` carry h_alpha and h_beta. The modulator turns them into
+compares like any voltage reference but does not apply them while the hysteresis path drives the
+switching states. It applies them in the changeover to a compare law (see Changeover from hysteresis
+in the Modulator section), so the first job of the new law starts from the voltage that is applied.
+The reported voltages vd and vq are m_d and m_q, the voltage measured under hysteresis. The limit flag
+is set when k < 1.
+
+Inside the circle, the hold voltage is the one under which the deadbeat prediction (Deadbeat law,
+step 4) keeps the currents at the i_d and i_q of the job. The first deadbeat job corrects its sample
+(Deadbeat law, step 3) by the change from the measured voltage, the slope before the changeover, to
+the hold. Over the changeover the currents move only
+as far as their change since the job alters the steady voltage, for example by (Ts / Ld) w Lq di_q in
+d at speed, di_q being the change of i_q since the job. The first deadbeat job predicts that movement
+with the same U. The measured voltage is not used for U, because during a current step it is
+the step's voltage, which would move the currents on over the changeover interval. A bumpless change
+therefore needs R, Ld, Lq, psi and W of the machine in the set that is active under hysteresis, as the
+deadbeat law does. The hold is limited like a PI or deadbeat voltage, so U, the compares and the first
+output of a PI init job agree on the circle too. With a circle radius L above 1/sqrt(3) the circle
+leaves the hexagon, and a hold outside the hexagon is saturated by the modulator, as any other voltage
+there.
+
+A model follows the steps in double precision with the parameter words' exact values. The program
+forms w Ld and w Lq at 32 bits and applies them to i_d and i_q in upper and lower parts, as it does a
+sine, so no cross-coupling term is rounded to a mantissa. It normalizes, limits and turns the hold
+voltage as the PI program does its voltage (PI law, the paragraph after step 14). i_alpha_ref and
+i_beta_ref are within 1 count of the model while K_h r_alpha and K_h r_beta stay inside the 18-bit
+range. i_d, i_q, vd, vq, v_alpha and v_beta are within 2 LSB of Q1.15 of the model for
+64 <= P and t_k <= N and L V >= 1/8, while w, w Ld, w Lq, w psi, each product of step 8 and the partial
+sums of u_d and u_q stay inside (-32, 32) per unit, and u_d^2 + u_q^2 below 512. P is V m_d and V m_q
+from the unrounded m_d and m_q, within 2^-16 relative or 2^-24 absolute, whichever is larger.
 
 Outputs
 -------
@@ -2339,7 +2432,8 @@ in its section. ``vref.valid[n]`` pulses once per control job, except a
 hold job, which leaves all three unchanged. ``vref.i_alpha_ref[n]`` and ``vref.i_beta_ref[n]`` are
 written only by the hysteresis-reference program and keep their values under the other laws.
 
-The reported currents are i_d and i_q. The reported voltages vd and vq are m'_d and m'_q, the limited
+The reported currents are i_d and i_q, under the deadbeat law the corrected currents of its step 3.
+The reported voltages vd and vq are m'_d and m'_q, the limited
 voltage as a fraction of the guarded DC-link voltage V (after normalization and after the limit), or
 m_d and m_q under a hysteresis law. v_alpha and v_beta are the values sent on ``vref``.
 
@@ -2690,8 +2784,10 @@ the next arming starts as after reset. A path that is not armed evaluates nothin
 
 After a change from a hysteresis law to PI or deadbeat, the path therefore keeps switching with its
 last reference until the modulator takes the first compares of the new law, and stops in the cycle
-after. After a change to a hysteresis law it starts with the first reference of the new law, and the
-modulator takes its states from the load point of that reference (see the Modulator section).
+after. The modulator does not use these states in its changeover before those compares (see Modulator,
+Changeover from hysteresis). After a change to a hysteresis law it starts with the first reference of
+the new law, and the modulator takes its states from the load point of that reference (see the
+Modulator section).
 
 The form in use is taken from the active law in every cycle in which it is LAW_HYST_VAR or
 LAW_HYST_LIM, and held otherwise. It resets to the variable form. Because the active set changes only
@@ -2865,11 +2961,12 @@ Ports
      - core reset, synchronous, active low
    * - ``cfg``
      - ``sid_cfg_if.pwm``
-     - ``restart``, ``axis_enable``, ``evt_lock_lost``, active set ``prm``, CFG words 16 to 23; drives
-       STATUS words 40 to 47
+     - ``restart``, ``axis_enable``, ``evt_lock_lost``, active set ``prm``, PRM_MODE of the shadow set
+       ``prm_shadow``, ``apply``, CFG words 16 to 23; drives STATUS words 40 to 47
    * - ``events``
      - ``sid_event_if.pwm``
-     - drives ``sample_event``, ``job_event``, ``deadline`` and ``compares_ready``
+     - ``apply_next`` from the scheduler; drives ``sample_event``, ``job_event``, ``job_apply``,
+       ``deadline`` and ``compares_ready``
    * - ``vref``
      - ``sid_vref_if.pwm``
      - ``valid``, ``law``, ``v_alpha``, ``v_beta`` from the datapath
@@ -3058,10 +3155,21 @@ The law latched with the compares takes effect at the transfer: LAW_HYST_VAR and
 the hysteresis switching states, LAW_PI and LAW_DEADBEAT the compares. A change from a compare law to
 hysteresis therefore takes effect at the load point of the first reference written under the hysteresis
 law (the datapath writes it with ``vref.valid``, and its compares are computed and transferred like any
-other), and a change back at the load point of the first compares computed under the new law. While
-hysteresis is in use every target is taken at once. At the transfer that ends hysteresis every phase
-takes its target at once and holds its switching state as after a restart (see Carrier), and a phase
-whose compare is 0 or at least P but whose state differs is released at the next vertex.
+other). While hysteresis is in use every target is taken at once. A change from hysteresis to a
+compare law starts with a changeover at the carrier point of the first job of the new law, and the
+first compares of the new law end it (see Changeover from hysteresis). A change between PI and
+deadbeat needs no changeover, because the compares of the last job of the old law carry the voltage U
+that the first job of the new law starts from.
+
+At the transfer that starts hysteresis, a phase keeps its switching state until the gate request of
+that state is off or has been on for MIN_PULSE cycles (the value latched with that transfer), and the
+rule stays in force for the phase until it makes an edge that the rule did not delay, so the last
+pulse of the compares is not cut by the switching states.
+
+When hysteresis ends without a changeover (the cases are given in Changeover from hysteresis), every
+phase takes its target at once at the transfer and holds its switching state as after a restart (see
+Carrier), and a phase whose compare is 0 or at least P but whose state differs is released at the next
+vertex.
 
 Gate enable
 -----------
@@ -3138,6 +3246,12 @@ load it is the interval from the event's carrier point to the next carrier point
 2P for SMP_ZERO and SMP_PERIOD, P for SMP_BOTH, and for SMP_QUAD floor(P/2) from the zero vertex and the
 falling midpoint, P - floor(P/2) from the rising midpoint and the period vertex.
 
+``event.job_apply[AXIS]`` is valid in every ``job_event`` cycle. It is the value of
+``event.apply_next[AXIS]`` (see Preparation, banks and apply) in the cycle before the carrier point of
+the event, or in asynchronous mode in the cycle before the job event. The scheduler applies a committed
+set with a job only for a job event with ``job_apply`` high, so the modulator knows at the carrier point
+which job is the first of a new set.
+
 Events run whether the axis is enabled or not.
 
 Hysteresis law and on-time measurement
@@ -3154,6 +3268,91 @@ In every law, each phase counts the cycles in which its switching state is high.
 change in the following cycle and then hold until the next event. A count covers
 the cycles from one sample event up to the cycle before the next. The axis clock must run for the count to
 advance.
+
+Changeover from hysteresis
+--------------------------
+
+The first job of PI or deadbeat after hysteresis starts from U, the last applied voltage of the axis.
+The last hysteresis-reference job writes U as its hold voltage and sends the same voltage on ``vref``
+as ``v_alpha`` and ``v_beta`` (see Hysteresis reference). The reference stage turns it into compares
+like any voltage, and hysteresis takes them as its compares in use without applying them. The deadbeat
+prediction assumes that U is applied from the carrier point that the job's samples represent to the
+next, and the first PI job (a preload job) outputs U. The modulator therefore applies these compares
+over that interval in place of the hysteresis states.
+
+In the cycle before each carrier point of the sample mode that gives an event, the modulator takes the
+law of that event's job: PRM_MODE.law of the shadow set (``cfg.prm_shadow``) when
+``event.apply_next[AXIS]`` is high, and PRM_MODE.law of the active set otherwise. A changeover starts at
+the end of the carrier-point cycle p when that law is LAW_PI or LAW_DEADBEAT and, in cycle p,
+``running`` is high and is not being cleared and the law latched with the last transfer is LAW_HYST_VAR
+or LAW_HYST_LIM. In asynchronous mode the job event takes the place of the carrier point. A changeover
+under way is not started again.
+
+Let t be the load-point cycle of the transfer that ends the changeover. The changeover covers cycles
+p + 1 to t - 1, and is empty when compares of a compare law are transferred into cycle p + 1
+(hysteresis then ends without a changeover). In these cycles every phase is switched by the carrier
+against its compare in use, with the rules of Compares and gate requests and of Carrier for a
+restart, and ``sw.state`` is not used. A transfer in the changeover is handled as follows:
+
+* Compares of LAW_PI or LAW_DEADBEAT end it. They become targets and are taken by the rules of Load
+  points, as between two transfers of a compare law, without the hold after a restart.
+* Compares of a hysteresis law whose ``vref.valid`` came before any reference of a compare law since
+  cycle p + 1 (a late hysteresis-reference job) become targets, are taken by the rules of Load points,
+  and the changeover goes on.
+* Compares of a hysteresis law written after a reference of a compare law since cycle p + 1 (a change
+  back to hysteresis whose reference replaced the first compares of the compare law) end it, and the
+  switching states are ``sw.state`` again from cycle t.
+
+A phase ends a switching state in the changeover only when the gate request of that state is off or
+has been on for at least MIN_PULSE cycles, MIN_PULSE being the value latched with the last transfer.
+Until then it keeps the state and takes no target. After the changeover the rule stays in force for a
+phase until it makes an edge that the rule did not delay, so a pulse that started late is not cut by
+the compares that end the changeover. The last pulse of hysteresis is therefore at least MIN_PULSE
+wide at the gate, whatever dead time it started with and however short the changeover, and so is
+every pulse that the rule delayed. A request that is still off ends with no pulse.
+
+``running`` being cleared (disable, park, a domain enable low, a trip release or a loss of lock) ends
+the changeover and the rule above, and so does a core reset. A changeover started for the shadow set
+ends at the end of the cycle in which that set is dropped before its apply (``event.apply_next[AXIS]``
+falls while ``cfg.apply[AXIS]`` is low, as after a host reset), because the job of its carrier point
+then runs under the hysteresis law. The rule above stays in force. The compares that set ``running``
+again start the phases as in Gate enable, under the law they carry. A trip in the changeover leaves it
+running while protection holds the gates. ``sw.hyst_active`` keeps its meaning (the law of the last
+transfer), so the hysteresis path runs in the changeover with its last reference, unused, and stops
+after the transfer that ends hysteresis (see Arming and inactive states). The on-time counts follow
+the switching states as in every law.
+
+Hysteresis ends without a changeover when ``running`` was low at the carrier point, and when the law
+of the job changes after its carrier point, which the scheduler allows only while ``running`` is low
+or the axis is tripped (see Preparation, banks and apply).
+
+In a sample and load mode pair in which the compares of every job load at the carrier point after its
+own (SMP_ZERO with LOAD_ZERO, SMP_PERIOD with LOAD_PERIOD, SMP_BOTH with LOAD_BOTH), with the same
+sample mode, load mode, async_enable and PRM_PERIOD in the hysteresis set and the new set, with the job
+event and every job inside one sample interval, and with the compares of the last hysteresis-reference
+job ready before p (its write point is ``vref.valid``, ten cycles ahead of its compares, see Overruns),
+the changeover covers the interval that the first job predicts over from cycle p + 1 with the compares
+of that reference. The applied voltage then differs from U only as follows:
+
+* The compares come from the reference stage, with its rounding, dead-time compensation and minimum
+  pulse, as for a voltage of a compare law.
+* U is V times the hold voltage as a fraction of the DC link at that job, while the compares hold the
+  fraction at the present DC-link voltage. They agree while V holds.
+* The first edge of a phase is delayed by less than its dead time plus MIN_PULSE (above), and each later
+  edge by no more than the one before, so the on-time of each phase over the interval differs from that
+  of its compare by less than its dead time plus MIN_PULSE. The mean phase voltage over the interval
+  can therefore differ by up to that many cycles of V divided by the cycles of the interval.
+* Cycle p carries the hysteresis state.
+
+The slope of the currents changes at p, from that of the hysteresis switching to that of the held
+voltage. With EVENT_DELAY at the group delay of the sample filter, p is the centre of the first job's
+filter window, so its sample is offset by the slope change times the window's half moment (0.1 of
+the change per sample interval with OSR 50, divider 20 and P 1000). The deadbeat law does not model
+the filter, so this offset appears at the second sample after the change, as the slope change of
+every deadbeat step appears at the third sample after the step.
+
+In the other pairs, and in asynchronous mode, the first compares load inside the predicted interval or
+the compares in use at p are older than U, as for every job of a compare law there.
 
 Configuration
 -------------
@@ -3207,9 +3406,10 @@ Status
      - field
    * - 40
      - PWM_CARRIER
-     - [15:0], [16], [17], [20:18], [21], [22]
+     - [15:0], [16], [17], [20:18], [21], [22], [23]
      - carrier value; 1 on the rising half; running flag; phases started; hysteresis law in use; the
-       shadow holds compares for a new PERIOD that wait for the zero vertex
+       shadow holds compares for a new PERIOD that wait for the zero vertex; changeover from
+       hysteresis under way
    * - 41
      - PWM_PERIOD
      - [15:0], [31:16]
@@ -3239,10 +3439,11 @@ Reset
 -----
 
 A core reset restarts the carrier at PHASE with the active PRM_PERIOD, restarts the loop timer, drops
-pending events (the first cycle after the reset is not a carrier point, even at PHASE = 0), empties the shadow, sets every compare in use and target to 0, the switching states to
-0 and the on-time counts to 0, and clears the running flag. The modulator then needs fresh compares before it
-requests any gate. A reset of the host alone changes the configuration words and the active set, which
-take effect as listed above.
+pending events (the first cycle after the reset is not a carrier point, even at PHASE = 0), empties
+the shadow, sets every compare in use and target to 0, the switching states to 0 and the on-time
+counts to 0, ends a changeover and clears the running flag. The modulator then needs fresh compares before
+it requests any gate. A reset of the host alone changes the configuration words and the active set,
+which take effect as listed above.
 
 Protection and gate stage
 =========================
