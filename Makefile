@@ -79,7 +79,7 @@ $(FORMAL_TARGETS): formal-%:
 # equivalence proofs of surviving mutants, outside the per-landing run
 .PHONY: mutants-equiv
 mutants-equiv:
-	TMPDIR=/tmp python3 dv/mutants/equiv.py
+	TMPDIR=/tmp python3 dv/mutants/equiv.py --build $(BUILD)/mutants_equiv --jobs $(JOBS)
 
 # line, branch and cover-point coverage from the Verilator runs of the test list
 .PHONY: coverage
