@@ -2504,7 +2504,7 @@ Reset
 -----
 
 A core reset stops a running program without ``done``, clears ``busy``, the scratch file, the state of
-every axis (I and U), both coefficient banks of every axis, the STATUS words, the job counts, the record
+every axis (I, U and P), both coefficient banks of every axis, the STATUS words, the job counts, the record
 and the voltage and current references. Because the scheduler is reset with the datapath, no job is lost
 that was still expected to complete. The datapath accepts an issue in the first cycle after reset.
 

@@ -7,7 +7,9 @@ testbench and formal proofs. The top-level testbench (``tb_top``) drives ``sid_f
 pins: an APB master with a protocol checker, a plant and four sigma-delta modulators per axis, an
 encoder and Hall model, and a gate-driver model that checks dead time and shoot-through in every
 cycle. A job scoreboard runs every control job through a reference model of the specification and
-checks its record. Every test of ``dv/tests.txt`` runs on the simulator and on Verilator, and a test
+checks its record. The values of a job that a host reset crosses, and of the hold jobs after it, are
+not scored, because the job reads the reset values of the active set from a cycle that the
+specification leaves open. The next job of that axis must then be a restart. Every test of ``dv/tests.txt`` runs on the simulator and on Verilator, and a test
 that fails on one of them fails.
 
 Each row below names a feature, corner case or invariant of the specification, the tests that

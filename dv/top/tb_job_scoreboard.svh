@@ -30,6 +30,8 @@ logic [15:0] jsb_vref_alpha;
 logic [15:0] jsb_vref_beta;
 bit jsb_running_scored = 1'b0;
 int jsb_prm_wait = -1;
+bit jsb_running_set_changed = 1'b0;
+bit jsb_running_host_reset = 1'b0;
 
 // per axis: control jobs issued and records seen since the last core reset
 int jsb_issued[NUM_AXES];
@@ -38,6 +40,8 @@ int jsb_scored[NUM_AXES];
 int jsb_hold_jobs[NUM_AXES];
 int jsb_restart_jobs[NUM_AXES];
 int jsb_unmodelled[NUM_AXES];
+int jsb_host_crossed[NUM_AXES];
+bit jsb_restart_due[NUM_AXES];
 int jsb_prepare_jobs;
 longint jsb_last_prepare;
 int jsb_errors_seen;
@@ -69,6 +73,8 @@ function automatic void jsb_clear();
     jsb_hold_jobs[axis] = 0;
     jsb_restart_jobs[axis] = 0;
     jsb_unmodelled[axis] = 0;
+    jsb_host_crossed[axis] = 0;
+    jsb_restart_due[axis] = 1'b0;
     jsb_last_issue[axis] = -1;
     jsb_counter_seen[axis] = 1'b0;
     jsb_last_counter[axis] = '0;
@@ -175,6 +181,23 @@ function automatic void jsb_score(input jsb_job_t entry, input logic [CAP_RECORD
   if (data[111:105] != 7'h0) jsb_fail($sformatf("%s: record bits 111:105 %02h", where,
                                                  data[111:105]));
 
+  // A job that a host reset crosses reads the reset values of the active set for the rest of
+  // its program, and no model says which words it read before them. Its values are not
+  // scored, nor those of hold jobs after it, and the next other job of the axis must be a
+  // restart, which clears the state it left.
+  if (jsb_running_set_changed) begin
+    if (!jsb_running_host_reset) begin
+      jsb_fail($sformatf("%s: active set changed during the job without a host reset", where));
+    end
+    jsb_host_crossed[axis]++;
+    jsb_restart_due[axis] = 1'b1;
+    return;
+  end
+  if (jsb_restart_due[axis]) begin
+    jsb_host_crossed[axis]++;
+    return;
+  end
+
   // values against the model
   result = jsb_model.run(job, entry.prm, entry.shadow);
   if (!result.modelled) begin
@@ -274,6 +297,7 @@ always @(negedge clk) begin
       for (int axis = 0; axis < NUM_AXES; axis++) begin
         jsb_issued[axis] = 0;
         jsb_counter_seen[axis] = 1'b0;
+        jsb_restart_due[axis] = 1'b0;
       end
     end
   end else if (jsb_on) begin
@@ -287,6 +311,14 @@ always @(negedge clk) begin
       end
     end
     if (jsb_prm_wait >= 0) jsb_prm_wait--;
+
+    // active set of the running control job after the snapshot
+    if (jsb_running_valid && jsb_running.job.kind == JOB_CONTROL) begin
+      if (presetn !== 1'b1) jsb_running_host_reset = 1'b1;
+      if (jsb_prm_wait < 0 && u_dut.cfg.prm[jsb_running.job.axis] !== jsb_running.prm) begin
+        jsb_running_set_changed = 1'b1;
+      end
+    end
 
     // voltage reference of the running job
     if (jsb_running_valid && jsb_running.job.kind == JOB_CONTROL
@@ -327,6 +359,8 @@ always @(negedge clk) begin
       jsb_running.job = jsb_job_now();
       jsb_running_valid = 1'b1;
       jsb_running_scored = 1'b0;
+      jsb_running_set_changed = 1'b0;
+      jsb_running_host_reset = 1'b0;
       jsb_vref_seen = 0;
       jsb_prm_wait = JSB_PRM_DELAY;
       if (jsb_running.job.kind == JOB_PREPARE) jsb_last_prepare = cycle;
@@ -337,6 +371,12 @@ always @(negedge clk) begin
         jsb_last_issue[axis] = cycle;
         if (jsb_running.job.hold) jsb_hold_jobs[axis]++;
         if (jsb_running.job.restart) jsb_restart_jobs[axis]++;
+
+        if (jsb_restart_due[axis] && !jsb_running.job.restart && !jsb_running.job.hold) begin
+          jsb_fail($sformatf("axis %0d: job issued at %0d after a host reset has no restart", axis,
+                             cycle));
+        end
+        if (jsb_running.job.restart) jsb_restart_due[axis] = 1'b0;
       end
     end
   end
@@ -347,9 +387,10 @@ task automatic jsb_report(input int axis_mask, input string label);
   for (int axis = 0; axis < NUM_AXES; axis++) begin
     if (!axis_mask[axis]) continue;
     note($sformatf(
-         "%s: axis %0d: %0d control jobs issued, %0d records, %0d scored against the model (%0d hold, %0d restart, %0d not modelled)",
+         "%s: axis %0d: %0d control jobs issued, %0d records, %0d scored against the model (%0d hold, %0d restart, %0d not modelled, %0d not scored across a host reset)",
          label, axis, jsb_issued[axis], jsb_recorded[axis], jsb_scored[axis],
-         jsb_hold_jobs[axis], jsb_restart_jobs[axis], jsb_unmodelled[axis]));
+         jsb_hold_jobs[axis], jsb_restart_jobs[axis], jsb_unmodelled[axis],
+         jsb_host_crossed[axis]));
     check(jsb_recorded[axis] > 0, $sformatf("%s: axis %0d sent no record", label, axis));
   end
   note($sformatf("%s: %0d preparation jobs; worst model distance %.2f LSB current, %.2f LSB voltage; %0d scoreboard errors",
