@@ -31,7 +31,9 @@ overrides every gate without passing through a gated clock. The block is written
   a circular voltage limit by a Newton-Raphson inverse square root, and inverse Park. Deadbeat: the
   same front and back end around a one-step delay compensation with the limited voltage of the
   previous job and the deadbeat voltage from R, Ld, Lq, flux linkage and Ts, with the cross-coupling
-  and back-EMF terms formed at 32 bits. Hysteresis reference:
+  and back-EMF terms formed at 32 bits, and a correction of each sample by the sinc3 window's share
+  of the last voltage step (a share field that software sets from OSR, divider and sample interval,
+  off at 0). Hysteresis reference:
   measured currents for status and capture, the current references rotated into alpha and beta for
   the fast path, the voltage applied in the last interval from the measured on-times for status and
   capture, and the hold voltage, the machine's steady voltage at the measured currents, limited and
@@ -39,7 +41,11 @@ overrides every gate without passing through a gated clock. The block is written
   the coefficients that need a division, by Newton-Raphson iterations, in chunks of 16 cycles between
   jobs, into a second coefficient bank that applies atomically with the rest of a committed set.
 - Law changes among PI, deadbeat and hysteresis at the loop boundary, PI preloaded from the last
-  applied voltage, and a restart from rest after a trip, disable or park.
+  applied voltage, and a restart from rest after a trip, disable or park. From the carrier point of a
+  change from hysteresis the modulator applies the hold voltage of the last hysteresis-reference job
+  until the first compares of the new law load, so the first PI or deadbeat job starts from the
+  voltage that is applied. The hold needs R, Ld, Lq, flux linkage and speed in the set that is active
+  under hysteresis.
 - Hysteresis fast path per axis: alpha-beta errors from the comparator filters, three-level
   comparators, the sector selection and switching table in the variable-frequency and the
   limited-switching-frequency forms, minimum dwell time and a token-bucket switching-rate limit.
@@ -77,7 +83,7 @@ The tools that run each step, and their versions, are listed in `tools/README.rs
 | `make lint` | Verilator `-Wall` and slang on the whole block, with the waivers and their reasons in `lint/verilator.vlt` |
 | `make elab` | synthesis elaboration with no latch, loop, undriven or multiply driven net allowed |
 | `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv`, each against its tests |
-| `make mutants-equiv` | equivalence proofs of the surviving mutants listed in `dv/mutants/equivalent.txt` |
+| `make mutants-equiv` | eqy proofs, on the unit that holds each, of the surviving mutants listed in `dv/mutants/equivalent.txt` |
 | `make formal` | SymbiYosys proofs of the scheduler, CORDIC queue, gate stage, power manager, capture ring and hysteresis limits |
 | `make coverage` | line and branch coverage of the RTL and the test plan's cover points from the Verilator runs |
 | `make coverage-report` | the same report from the data of a `COVERAGE=1 make test` run; it fails on a cover point with no hit |
@@ -91,21 +97,21 @@ mutants beside the test list (with coverage data), and then the coverage report.
 
 | quantity | target | measured | make target |
 | --- | --- | --- | --- |
-| last filter output to compares in the modulator's shadow, four deadbeat axes at 200 kHz staggered a quarter period | 160 cycles | 148 cycles on every axis, measured by the testbench from the interfaces | `make test` (top_deadbeat_latency) |
-| datapath clock enable at that load | at most 25% | 23.0% (longest enable 115 cycles) | `make test` (top_deadbeat_latency) |
+| last filter output to compares in the modulator's shadow, four deadbeat axes at 200 kHz staggered a quarter period | 160 cycles | 154 cycles on every axis, measured by the testbench from the interfaces | `make test` (top_deadbeat_latency) |
+| datapath clock enable at that load | at most 25% | 24.2% (longest enable 121 cycles) | `make test` (top_deadbeat_latency) |
 | the same under PI | | 130 cycles, 19.0% | `make test` (top_four_axis) |
-| hysteresis on one axis, deadbeat on three | 160 cycles on the deadbeat axes | 154 cycles, 20.2%; every switching change 6 cycles after its comparator output | `make test` (top_hyst_load) |
+| hysteresis on one axis, deadbeat on three | 160 cycles on the deadbeat axes | 160 cycles, 22.9%; every switching change 6 cycles after its comparator output | `make test` (top_hyst_load) |
 | domains enabled while parked | encoder and register domains only | 0 enabled cycles of the datapath, CORDIC, axis and capture domains over 10,096 parked cycles, counters equal to the testbench's count | `make test` (top_cap_park) |
-| iq step with a matched plant, deadbeat | within 2% in two samples | 0.84% of the step two samples after it | `make test` (top_deadbeat_step) |
-| dq currents and voltages against double precision, 10,000 random deadbeat jobs (4,384 on the voltage circle, 1,747 with a cross-coupling voltage at or above the DC link) | within 2 LSB | largest error id 0.50, iq 0.50, vd 1.16, vq 1.14 LSB; 0.50, 0.50, 0.88 and 0.89 LSB in the field-weakening jobs | `make test` (dp_deadbeat) |
-| the same, 10,000 random PI jobs (3,684 on the voltage circle) | within 2 LSB | largest error 1.34 LSB | `make test` (dp) |
-| the same, 10,000 random hysteresis-reference jobs | within 2 LSB | largest error id 0.50, iq 0.50, measured vd 0.63, vq 0.59, hold voltage v_alpha 0.79, v_beta 0.76 LSB, the worst of both simulators, with the hold on the circle in 1,021 (simulator) and 1,197 (Verilator) of the jobs | `make test` (dp_hyst_ref) |
-| deadbeat program, job issue to voltage out and enable per job | 100 and 110 cycles (planning budgets) | 102 and 112 cycles, past the budgets and within the latency and enable targets above | `make test` (dp_deadbeat) |
+| iq step with a matched plant, deadbeat | within 2% in two samples | 1.16% of the step at the second sample and at most 1.41% over the twelve after it; a step of id and iq together reaches 2.94% (see known issues) | `make test` (top_deadbeat_step) |
+| dq currents and voltages against double precision, 10,000 random deadbeat jobs with random filter shares (4,305 on the voltage circle, 1,650 with a cross-coupling voltage at or above the DC link) | within 2 LSB | largest error id 0.51, iq 0.51, vd 1.03, vq 1.20, v_alpha 0.89, v_beta 1.13 LSB, the worse of the two simulators | `make test` (dp_deadbeat) |
+| the same, 10,000 random PI jobs | within 2 LSB | largest error 1.16 LSB (v_alpha) | `make test` (dp) |
+| the same, 10,000 random hysteresis-reference jobs | within 2 LSB | largest error id 0.50, iq 0.50, measured vd 0.71, vq 0.90, hold voltage v_alpha 0.83, v_beta 0.85 LSB, the worse of the two simulators | `make test` (dp_hyst_ref) |
+| deadbeat program, job issue to voltage out and enable per job | 100 and 110 cycles (planning budgets) | 108 and 118 cycles, past the budgets and within the latency and enable targets above | `make test` (dp_deadbeat) |
 | preparation program | chunks of at most 16 cycles | 8 chunks of 16 cycles | `make test` (dp_prepare) |
 | comparator-filter output over threshold to all gates of the axis safe (all-off) | at most 10 cycles | 2 cycles, proved from every state | `make formal` (formal-prot-gates) |
 | the same while the axis runs hysteresis | at most 10 cycles | 2 cycles | `make test` (top_hyst_trip) |
 | driver-fault pin to all gates of the axis safe | | 4 cycles, two of them in the synchronizer | `make test` (top_corner_trip_commit, top_corner_trip_gated) |
-| hysteresis current error | the specification's band plus loop-delay bound | 0.68 of the bound in the variable form, 0.988 in the limited form | `make test` (top_hyst_track_var, top_hyst_track_lim) |
+| hysteresis current error | the specification's band plus loop-delay bound | 0.58 of the bound in the variable form, 0.71 in the limited form | `make test` (top_hyst_track_var, top_hyst_track_lim) |
 | capture pre-trigger history | | 224 records before a fault trigger with 32 after, none missing or repeated | `make test` (top_cap_pretrigger) |
 | CORDIC sine and cosine | at least 24 correct bits | largest error 4.8 LSB of Q2.30 | `make test` (cordic) |
 | clock at the slow corner | 2.5 ns | setup slack +24 ps, layout estimate met with 22 ps to spare; 233,269 cells, 33,002 um2 | `make synth` |
@@ -113,55 +119,52 @@ mutants beside the test list (with coverage data), and then the coverage report.
 | synthesized netlist in the closed loop | one top-level test passes | top_pi_step passes with the netlist driving the pins and its outputs equal to the RTL's in every cycle | `make pnr` (pnr-gate-test) |
 | control outputs after a reset from an unknown state | known within the specification's bound (one edge) | gate_o, sd_clk_o, pready_o, pslverr_o and irq_o known from the first reset edge | `make pnr` (pnr-gate-reset) |
 | equivalence of the synthesized and routed netlists with the RTL | proved | both proved equivalent (macros compared at their pins) | `make pnr` (pnr-equiv-synth, pnr-equiv-route) |
-| line and branch coverage of the RTL over every test on Verilator | 90% | 99.2% of lines and 99.3% of branches with 61 exclusions; 79 of the test plan's 84 cover points hit. That run's report failed on the other five and on a missing exclusion, because failing runs then wrote no data; the fixes have not had a full run (see known issues) | `make coverage-report` |
-| mutants | every one caught, at most two waived | 41 of 45 caught, 2 proved equivalent (M31, M42), 2 waived (M03, M36) | `make mutants`, `make mutants-equiv` |
+| line and branch coverage of the RTL over every test on Verilator, and the test plan's cover points | 90%, every point hit | 99.2% of lines and 99.3% of branches with 61 exclusions; all 84 cover points hit | `make coverage-report` |
+| mutants | every one caught or proved equivalent, at most two waived | 45 of 51 caught, 5 proved equivalent by eqy (M31, M36, M42, M54, M57), 1 waived (M03) | `make mutants`, `make mutants-equiv` |
 | continuous integration on a clean clone | about half an hour | 56 minutes for the last full run, with the proofs beside the test list and other runs on the machine; the proofs now run first and alone, and the run has not been timed since | `bash .ci/run` |
 
 ## Known issues
 
-Features not built yet:
+Requirement figures missed:
 
-- The change from hysteresis to deadbeat is bumpless in its voltage but not within the 2% that
-  `top_hyst_to_deadbeat` asks. From the carrier point of the change the modulator applies the hold
-  voltage of the last hysteresis-reference job, which is the voltage the first deadbeat job predicts
-  with, so iq holds over the changeover interval (0.1415, then 0.1404). The hysteresis slope ends at
-  that carrier point, in the middle of the first deadbeat sample's sinc3 window, so the sample reads
-  iq 0.1193 and the deadbeat law, which does not model the filter, carries the offset on: iq reads
-  0.1415, 0.1404, 0.2711, 0.2395, 0.2642, 0.2450 from the first deadbeat sample of a 0.25 step, 0.0211
-  above the band on the way and 0.0142 off the reference from the third sample (limits 0.005). Every
-  deadbeat step shows the same filter offset at its third sample (`top_deadbeat_step`: 0.1489, 0.1355,
-  0.1639 for a 0.15 step). Meeting the 2% would need a filter term in the deadbeat prediction.
+- The change from hysteresis to deadbeat holds the current over the changeover and settles within
+  0.0024 of the reference from the third sample, but on the way it passes the reference by 0.0137,
+  where `top_hyst_to_deadbeat` allows 2% of a 0.25 step (0.005). iq reads 0.1415, 0.1404, 0.2637,
+  0.2524, 0.2484 and 0.2500 at the carrier points from the first deadbeat sample. The first deadbeat
+  sample's sinc3 window spans the hysteresis switching before the change, and the measured voltage
+  that the sample correction takes as the slope before it is counted from sample event to sample
+  event, not up to the carrier point, so the corrected sample is 0.015 below the plant current. Two
+  designs were built (the measured voltage held over the changeover, then the steady hold voltage
+  with the sample correction); this is the better one.
+- The deadbeat law reaches an iq step of 0.15 within 2% at the second sample and stays there (largest
+  1.41% over the next twelve samples), but a step of id and iq together is off by 2.80% and 2.94% at
+  the third and fourth samples, and a step after a change of the carrier period to 1250 by 3.00%.
+  The sinc3 window spans 1.5 carrier periods, so part of the switching ripple reaches the sample,
+  which the share correction (the mean slope change only) does not model.
 
 Tests that fail (they run in every `make test` and are listed in `dv/known_failures.txt`):
 
-- `top_hyst_to_deadbeat`, on both simulators, as above.
-
-Checks not yet run in full:
-
-- The last full run of `.ci/run` failed on the formal proofs, which ran out of time beside the test
-  list, on the coverage report (five cover points without data from failing runs, and the RAM
-  wrapper's missing exclusion), on Verilator runs of the reset tests and of `top_sys_hyst_holds`, and
-  on `top_angle_stop`, which ran past the 900-second limit of a run on the loaded machine. After the
-  fixes the reset tests and `top_sys_hyst_holds` passed on both simulators, the five cover points
-  were hit, and a run's limit is 1800 seconds, but no full run has followed. The proofs now run first
-  and alone; they are unchanged since the last release, in which they passed.
+- `top_hyst_to_deadbeat`, `top_deadbeat_step` and `top_deadbeat_osr_period`, on both simulators, as
+  above.
 
 Weaknesses found and left:
 
-- Synthesis margins move by tens of picoseconds from one run to the next as the tool trades slack for
-  area.
-- After a change from hysteresis to PI in the middle of a current step, the integrators carry the
-  mid-step voltage, so iq overshoots (0.54 against a 0.35 reference) and settles at the integral rate.
-  `top_hyst_to_pi` checks every PI job against the law, not the settling time, which the specification
-  does not state.
-- `top_hyst_track_lim` passes at 0.988 of its current-error bound. The bound takes 2/3 Vdc / L as
-  the largest slope of a current, but at the test's speed the back-EMF (12.6 V) takes the beta
-  current to 4.30e-5 per unit per cycle against 4.0e-5, and the modulator's own delay and noise lie
-  outside D. With the modulator models started from random states in a copy of the testbench, two
-  of eight runs went over the bound (1.043 and 1.003 of it). In the overshoots traced, every delay
-  of the path was within the specification's.
+- A hysteresis-reference job whose reference is written in the last ten cycles before its deadline
+  is on time, but its compares can miss the carrier point at which a changeover starts, and the hold
+  of the job before is then applied (review finding L7, up to 0.022 per unit in id at speed 0.5).
+  The specification states the condition; moving the write point of hysteresis jobs would change
+  their overrun and latency rules.
+- After a change from hysteresis to PI the integrators start from the hold voltage, so a current
+  step in progress pauses and the PI law finishes it at its own rate (iq 0.233 of a 0.35 reference
+  at the end of `top_hyst_to_pi`). The specification gives no settling time for it, so `top_hyst_to_pi`
+  checks the first PI job against the hold voltage and `top_soak` prints the error after such a
+  change without checking it.
+- The hysteresis error bound takes (2/3 Vdc + E) / L as the largest current slope, which is about 18%
+  above the largest slope of the plant's own equations at the test's operating point (4.72e-5
+  against 5.57e-5 per unit per cycle). The bound covers the resistive and cross-coupling terms only
+  for the currents of the tests. `top_hyst_track_lim` reaches 0.709 of it.
 - The specification states no overshoot bound for the recovery from saturation under deadbeat;
-  `top_deadbeat_vlimit_sat` uses a bound derived from the filter window (measured 0.0054 per unit).
+  `top_deadbeat_vlimit_sat` uses a bound derived from the filter window.
 - Across a change of MIN_PULSE a pulse is only guaranteed the smaller of the old and new values, and
   the guarantee assumes at most one settings change between two compare transfers.
 - The event tag of a sine and cosine pair is two bits wide, the number of job events of the axis
@@ -170,7 +173,7 @@ Weaknesses found and left:
   when four job events of its axis come while it is in flight. By reading of the specification's
   CORDIC figures, a pair is in flight for at most about 160 cycles after its request is presented,
   and an output pair can be presented one event late, so this needs job events less than about 55
-  cycles apart. At that rate the datapath, which is busy for 56 to 112 cycles per control job,
+  cycles apart. At that rate the datapath, which is busy for 56 to 118 cycles per control job,
   cannot serve even one axis. Its slots are refilled and counted as overruns, which trip the axis
   when CAUSE_OVERRUN is enabled. The limit is therefore kept, and no test reaches it.
   The tag does not reach the capture buffer, whose records are told apart by their 16-bit job count.
@@ -178,17 +181,25 @@ Weaknesses found and left:
   modulator forms both requests of a leg from one switching state (specification, Protection and
   gate stage, Trip causes). The `prot` unit test drives the requests itself and checks that the cause
   is latched on every axis.
+- When a slot is skipped in the cycle in which a new event of its axis arrives, the scheduler counts
+  the skip only. The specification's wording of a refill could be read to count a refill as well.
+- A job that a host reset crosses reads the reset values of the active set from a cycle that the
+  specification leaves open, so the job scoreboard does not score it and checks only that the next
+  job of the axis is a restart. The top-level host reset tests do not run the job scoreboard, so only
+  `top_soak` (seed 1) crosses a job with a host reset.
 - A host reset in which the APB master abandons its transfer and starts a new window read is tested
   in the host's unit testbench only; the top-level APB master holds its transfer across a reset.
-- The figures of `make pnr` come from one run on the released RTL in which the two equivalence steps
-  stopped on a malformed job file; after the fix those two steps were run again alone on the same
-  netlists and passed. The gate-level closed-loop test ran with the testbench before its APB master
-  was moved off the clock edge, which changed no design file.
 - In the gate-level run the latency monitor, the job scoreboard, the cover points and the bound
   checkers observe the RTL that runs beside the netlist; the netlist is tied to it by comparing every
   output in every cycle.
-- The surviving equivalent mutants M31 and M42 are proved with Yosys's equivalence passes
-  (`equiv_make`, `equiv_struct`, `equiv_simple`, `equiv_induct`) rather than eqy, whose partitioned
-  run did not finish within fifteen minutes on the datapath's normaliser. M36 (a slice truncated to
-  the same bits) is waived because neither run finished on the host's register arrays within twenty
-  minutes, and M03 (a loop start beyond the array) is waived as before.
+- The equivalence proofs of the netlists match registers by name, let an undefined value of the RTL
+  (the defaults of its case statements) take any value, and compare the four RAM macros at their
+  pins. The mutant proofs hold from reset, not from any power-up state. M03 (a loop start beyond the
+  array) is waived.
+- Synthesis margins move by tens of picoseconds from one run to the next as the tool trades slack for
+  area. The hold slack at the fast corner is small (see the layout figures).
+- The two simulators draw different streams from `$urandom` for the same seed, so the tests that
+  use it print different figures on each (the outcomes agree). A few testbench reads of the encoder
+  model at the rising edge remain (`top_angle_stop`'s change cycle); their results agree on both
+  simulators today.
+- The scheduler's formal proofs took up to 750 seconds on a loaded machine; each has 1500 seconds.
