@@ -36,6 +36,8 @@ module sid_angle_index #(
   logic [CHECK_W-1:0] index_wrapped;
   logic [CHECK_W-1:0] wrap_sum;
   logic [CHECK_W-1:0] wrap_carry;
+  logic [CHECK_W-1:0] fold_sub;
+  logic [CHECK_W:0] fold_margin;
 
   // The difference is taken from the captured position a cycle after the index, together with
   // the difference plus cpr, so that the first fold is a select. The reference cannot change in
@@ -60,6 +62,26 @@ module sid_angle_index #(
       .b_i(wrap_carry),
       .carry_i(1'b1),
       .sum_o(index_wrapped)
+  );
+
+  // The second fold subtracts cpr and compares with cpr/2 in parallel, so that the compare only
+  // selects. The margin is one bit wider, because cpr/2 - diff reaches 1.5 cpr.
+  sid_angle_adder #(
+      .WIDTH(CHECK_W)
+  ) u_fold_sub (
+      .a_i(diff2_q),
+      .b_i(~{1'b0, cpr_i}),
+      .carry_i(1'b1),
+      .sum_o(fold_sub)
+  );
+
+  sid_angle_adder #(
+      .WIDTH(CHECK_W + 1)
+  ) u_fold_margin (
+      .a_i({3'b000, cpr_i[CPR_W-1:1]}),
+      .b_i(~{diff2_q[CHECK_W-1], diff2_q}),
+      .carry_i(1'b1),
+      .sum_o(fold_margin)
   );
 
   assign tolerance = $signed({1'b0, index_tol_i});
@@ -95,11 +117,7 @@ module sid_angle_index #(
 
       // fold the difference into -cpr/2 .. cpr/2
       diff2_q <= index_diff[CHECK_W-1] ? $signed(index_wrapped) : $signed(index_diff);
-      diff3_q <= (diff2_q > $signed(
-          {2'b00, cpr_i[CPR_W-1:1]}
-      )) ? diff2_q - $signed(
-          {1'b0, cpr_i}
-      ) : diff2_q;
+      diff3_q <= fold_margin[CHECK_W] ? $signed(fold_sub) : diff2_q;
       if (check3_q) begin
         deviation_q <= diff3_q;
       end
