@@ -19,6 +19,9 @@ overrides every gate without passing through a gated clock. The block is written
            sid_pm (clock gates, park)
 ```
 
+This is release 1.0. The measured results below were taken on it, and the known issues list what
+stands: requirement figures that are missed, tests that fail, and weaknesses found and left.
+
 ## Features
 
 - Sixteen sigma-delta channels with one modulator clock divider (16 to 40), sinc3 data filters (OSR 16
@@ -114,14 +117,14 @@ mutants beside the test list (with coverage data), and then the coverage report.
 | hysteresis current error | the specification's band plus loop-delay bound | 0.58 of the bound in the variable form, 0.71 in the limited form | `make test` (top_hyst_track_var, top_hyst_track_lim) |
 | capture pre-trigger history | | 224 records before a fault trigger with 32 after, none missing or repeated | `make test` (top_cap_pretrigger) |
 | CORDIC sine and cosine | at least 24 correct bits | largest error 4.8 LSB of Q2.30 | `make test` (cordic) |
-| clock at the slow corner | 2.5 ns | setup slack +24 ps, layout estimate met with 22 ps to spare; 233,269 cells, 33,002 um2 | `make synth` |
+| clock at the slow corner | 2.5 ns | setup slack +25.9 ps, layout estimate met with 12 ps to spare; 238,224 cells, 33,643 um2 | `make synth` |
 | layout of the whole block, WC and BC corners at 2.5 ns | no negative slack, every net routed, no router DRC violation | setup slack +262.7 ps (WC) and +689.0 ps (BC), hold slack +9.2 ps (WC) and +3.4 ps (BC); 294,029 nets, none unrouted, 0 DRC violations; 284,882 cells and 4 macros, cell area 35,947 um2, macros 1,404 um2, die 261 x 261 um, utilization 56.6% | `make pnr` |
 | synthesized netlist in the closed loop | one top-level test passes | top_pi_step passes with the netlist driving the pins and its outputs equal to the RTL's in every cycle | `make pnr` (pnr-gate-test) |
 | control outputs after a reset from an unknown state | known within the specification's bound (one edge) | gate_o, sd_clk_o, pready_o, pslverr_o and irq_o known from the first reset edge | `make pnr` (pnr-gate-reset) |
 | equivalence of the synthesized and routed netlists with the RTL | proved | both proved equivalent (macros compared at their pins) | `make pnr` (pnr-equiv-synth, pnr-equiv-route) |
 | line and branch coverage of the RTL over every test on Verilator, and the test plan's cover points | 90%, every point hit | 99.2% of lines and 99.3% of branches with 61 exclusions; all 84 cover points hit | `make coverage-report` |
 | mutants | every one caught or proved equivalent, at most two waived | 45 of 51 caught, 5 proved equivalent by eqy (M31, M36, M42, M54, M57), 1 waived (M03) | `make mutants`, `make mutants-equiv` |
-| continuous integration on a clean clone | about half an hour | 56 minutes for the last full run, with the proofs beside the test list and other runs on the machine; the proofs now run first and alone, and the run has not been timed since | `bash .ci/run` |
+| continuous integration on a clean clone | about half an hour | 24.5 minutes with an empty home directory and a layout run beside it on the machine (formal 11, lint 3, mutants 10 minutes beside the test list of 24 minutes) | `bash .ci/run` |
 
 ## Known issues
 
@@ -197,7 +200,9 @@ Weaknesses found and left:
   pins. The mutant proofs hold from reset, not from any power-up state. M03 (a loop start beyond the
   array) is waived.
 - Synthesis margins move by tens of picoseconds from one run to the next as the tool trades slack for
-  area. The hold slack at the fast corner is small (see the layout figures).
+  area. One run on a loaded machine missed the clock by 62.8 ps on the encoder index check, whose
+  fold was then rebuilt on prefix adders. The hold slack at the fast corner is small (see the layout
+  figures).
 - The two simulators draw different streams from `$urandom` for the same seed, so the tests that
   use it print different figures on each (the outcomes agree). A few testbench reads of the encoder
   model at the rising edge remain (`top_angle_stop`'s change cycle); their results agree on both
