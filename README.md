@@ -118,7 +118,7 @@ mutants beside the test list (with coverage data), and then the coverage report.
 | capture pre-trigger history | | 224 records before a fault trigger with 32 after, none missing or repeated | `make test` (top_cap_pretrigger) |
 | CORDIC sine and cosine | at least 24 correct bits | largest error 4.8 LSB of Q2.30 | `make test` (cordic) |
 | clock at the slow corner | 2.5 ns | setup slack +25.9 ps, layout estimate met with 12 ps to spare; 238,224 cells, 33,643 um2 | `make synth` |
-| layout of the whole block, WC and BC corners at 2.5 ns | no negative slack, every net routed, no router DRC violation | setup slack +262.7 ps (WC) and +689.0 ps (BC), hold slack +9.2 ps (WC) and +3.4 ps (BC); 294,029 nets, none unrouted, 0 DRC violations; 284,882 cells and 4 macros, cell area 35,947 um2, macros 1,404 um2, die 261 x 261 um, utilization 56.6% | `make pnr` |
+| layout of the whole block, WC and BC corners at 2.5 ns | no negative slack, every net routed, no router DRC violation | setup slack +314.1 ps (WC) and +696.4 ps (BC), hold slack +11.5 ps (WC) and +7.0 ps (BC); 300,043 nets, none unrouted, 0 DRC violations; 291,016 cells and 4 macros, cell area 36,699 um2, macros 1,404 um2, die 263.5 x 263.5 um, utilization 56.7% | `make pnr` |
 | synthesized netlist in the closed loop | one top-level test passes | top_pi_step passes with the netlist driving the pins and its outputs equal to the RTL's in every cycle | `make pnr` (pnr-gate-test) |
 | control outputs after a reset from an unknown state | known within the specification's bound (one edge) | gate_o, sd_clk_o, pready_o, pslverr_o and irq_o known from the first reset edge | `make pnr` (pnr-gate-reset) |
 | equivalence of the synthesized and routed netlists with the RTL | proved | both proved equivalent (macros compared at their pins) | `make pnr` (pnr-equiv-synth, pnr-equiv-route) |
