@@ -96,6 +96,14 @@ Block ports
      - out
      - 5
      - bit n interrupt of axis n, bit 4 block events, registered, active high
+   * - ``res_exc_o``
+     - out
+     - 1
+     - resolver excitation bit stream, registered (see Resolver interface)
+   * - ``res_exc_en_o``
+     - out
+     - 1
+     - resolver excitation amplifier enable, registered
 
 Asynchronous inputs pass a two-flop synchronizer, so they are seen two cycles after they settle.
 Legs are numbered a, b, c as k = 0, 1, 2.
@@ -103,14 +111,15 @@ Legs are numbered a, b, c as k = 0, 1, 2.
 Inside ``sid_foc_top`` the units are joined by one instance of each interface, which a testbench may
 observe by its hierarchical name: ``cfg`` (``sid_cfg_if``), ``sample``, ``comp``, ``events``,
 ``angle``, ``job``, ``vref``, ``sw`` (``sid_switch_if``), ``gate``, ``trip``, ``fault``, ``rec``
-(``sid_record_if``), ``pm`` and ``cap_bus``.
+(``sid_record_if``), ``pm``, ``cap_bus`` and ``res`` (``sid_res_if``).
 
 Clocks, resets and power domains
 ================================
 
 There is one clock. The modulator clocks are divided from it and the bit streams are sampled on it, so
-the block has no second clock domain. The datapath, the CORDIC, the filters and modulator of each axis
-and the capture buffer run on gated copies of ``clk_i``, one clock gate each, whose enables come from
+the block has no second clock domain. The datapath, the CORDIC, the filters of each axis, the modulator
+and hysteresis path of each axis, the resolver unit and the capture buffer run on gated copies of
+``clk_i``, one clock gate each, whose enables come from
 the power manager. Protection, the gate stage, the encoder tracking, the scheduler, the power manager
 and the host registers are never gated.
 
@@ -273,7 +282,8 @@ Global registers
      - GLB_IRQ_STATUS
      - W1C
      - 0
-     - [0] CAP_TRIGGERED, set when a triggered capture stops (the ring freezes); [1] PARKED
+     - [0] CAP_TRIGGERED, set when a triggered capture stops (the ring freezes); [1] PARKED;
+       [2] RES_FAULT, a resolver check failed; [3] RES_VALID, a resolver's VALID changed
    * - 0x018
      - GLB_IRQ_ENABLE
      - RW
@@ -292,10 +302,16 @@ Global registers
      - \-
      - capture status, see the capture buffer
    * - 0x040 + 4i
-     - PM_COUNT[i], i = 0..7
+     - PM_COUNT[i], i = 0..12
      - RO, core
      - \-
-     - power manager counters: 0 total cycles, 1 datapath, 2 CORDIC, 3..6 axis 0..3, 7 capture
+     - power manager counters: 0 total cycles, 1 datapath, 2 CORDIC, 3..6 filter domain of axis 0..3,
+       7 capture, 8..11 modulator domain of axis 0..3, 12 resolver domain
+   * - 0x080 to 0x0DF, 0x800 to 0x9FF
+     - RES_*
+     - \-
+     - \-
+     - resolver registers, see Resolver interface
 
 Every other offset below 0x1000 is unmapped.
 
@@ -317,8 +333,9 @@ Axis n (0 to 3) occupies 0x1000 + 0x400 n to 0x13FF + 0x400 n.
      - RW
      - 0
      - [0] ENABLE; [7:4] CH_EN, channel enables; [8] SAFE, safe state (0 all-off, 1 low-side short);
-       [9] ANGLE_SRC (0 encoder, 1 Hall); [10] CAPTURE, records of this axis go to the capture buffer.
-       ENABLE is also cleared by a core reset.
+       [9] ANGLE_SRC (0 encoder, 1 Hall); [10] CAPTURE, records of this axis go to the capture buffer;
+       [11] LEND, [12] RES_SOURCE, [14:13] LENDER, [15] PAIR, see Resolver interface, which also gives
+       the writes that are refused. ENABLE is also cleared by a core reset.
    * - 0x004
      - AX_CMD
      - RW, core
@@ -434,8 +451,8 @@ data filter whose decimation is locked to the axis's sample events, and a fast s
 with high and low thresholds. The bank also detects stuck bit streams and a missing modulator clock.
 
 The divider, the pins, the synchronizers, the bit capture, the decimation control and the fault
-detectors run on ``clk_i``. The filter arithmetic of axis n runs on the gated axis clock
-``clk_axis_i[n]``. Every flag that reaches protection (threshold flags, stuck bit, missing clock, lock
+detectors run on ``clk_i``. The filter arithmetic of axis n runs on the gated filter domain clock
+``clk_filter_i[n]``. Every flag that reaches protection (threshold flags, stuck bit, missing clock, lock
 fault) is a ``clk_i`` register.
 
 Ports
@@ -456,11 +473,11 @@ Ports
      - in
      - 1
      - core reset, synchronous, active low
-   * - clk_axis_i
+   * - clk_filter_i
      - in
      - 4
-     - axis clocks, ``clk_i`` gated by ``pm.en_axis[n]`` through the clock-gate wrapper; the filters
-       of axis n run on bit n, and the bank feeds them only in cycles whose enable is high
+     - filter domain clocks, ``clk_i`` gated by ``pm.en_filter[n]`` through the clock-gate wrapper;
+       the filters of axis n run on bit n, and the bank feeds them only in cycles whose enable is high
    * - sd_clk_o
      - out
      - 16
@@ -476,12 +493,17 @@ Ports
    * - cfg
      - modport sdm
      - \-
-     - ``sdm_div``, ``axis_enable``, ``ch_enable``, CFG words 0 to 15 of each axis in; STATUS words 0
-       to 15 and ``evt_lock_lost`` out
+     - ``sdm_div``, ``axis_enable``, ``ch_enable``, ``lend``, ``res_set``, CFG words 0 to 15 of each
+       axis in; STATUS words 0 to 15 and ``evt_lock_lost`` out
    * - pm
-     - modport unit
+     - modport bank
      - \-
-     - ``en_axis`` (axis domain enable) in
+     - ``en_filter`` (filter domain enable) in
+   * - res
+     - modport bank
+     - \-
+     - ``mark`` in; ``tick``, ``div``, ``valid``, ``data_sin``, ``data_cos``, ``settled``, ``rail``,
+       ``channel_fault`` out (see Lent pairs)
    * - events
      - modport bank
      - \-
@@ -512,7 +534,8 @@ taken from ``cfg.sdm_div`` (REG_SDM_DIV), clamped to 16..40. The counter resets 
 cycle after reset has K = 0. A cycle with K = 0 is a tick, the internal rising edge. Let H = floor(D / 2).
 
 Pin i of axis n, channel c has a gate register G, written at the end of every cycle with K >= H with
-the channel's enable E = ``axis_enable[n]`` and ``ch_enable[n][c]`` and ``pm.en_axis[n]``. G resets
+the channel's enable E = (``axis_enable[n]`` or ``lend[n]``) and ``ch_enable[n][c]`` and
+``pm.en_filter[n]``. G resets
 to 0. The pin is the register
 
   sd_clk_o[i] in cycle t + 1 = (K(t) < H) and G(t).
@@ -522,8 +545,9 @@ the clock edge that ends a tick, and it is only switched on or off during its lo
 that is enabled or disabled never shows a shortened pulse. The channel is active in a cycle when E and
 G are both 1. Its filters and detectors run only while it is active.
 
-An axis runs while ``axis_enable[n]`` and ``pm.en_axis[n]`` are both high. The axis is therefore
-stopped while disabled, while parked and in the cycle before its domain enable rises.
+An axis runs while ``axis_enable[n]`` or ``lend[n]`` is high and ``pm.en_filter[n]`` is high. The axis
+is therefore stopped while it is neither enabled nor lending, while its filter domain is gated (in
+park, unless it lends) and in the cycle before its domain enable rises.
 
 Bit capture
 -----------
@@ -763,6 +787,56 @@ register, is high in cycle t + 1 when in cycle t a channel of the axis is active
 and M (after the update) is greater than CLK_LIMIT. A returned clock that follows ``sd_clk_o`` with less
 than one modulator period of delay keeps M at 1 or below, so a CLK_LIMIT of 1 is the tightest setting.
 
+Lent pairs
+----------
+
+An axis with ``lend[n]`` set (AX_CTRL.LEND) is a lending axis. Its channels are decimated in two
+pairs: pair p holds channels 2p (sine) and 2p + 1 (cosine) and serves resolver r = 2n + p. The
+strobes, the start strobe, the channel clears, the bit capture, the comparator filters and the
+detectors are those of the axis, as described above.
+
+Each pair has its own decimation counter, pending flag, lock state, settling counts, LOSS_RUN, LOSSES
+and lock fault, and the rules of Decimation and lock and of Settling apply to each pair on its own.
+``res.mark[r]`` takes the place of ``sample_event[n]``, and the OSR is ``cfg.res_set[r]`` [8:0] (the
+active RES_SET) clamped to 16..256, taken at the start strobe and at a decimation of the pair at which
+the clamped field differs from the R in use. The lock fault of a pair uses the lender's LOCK_LIMIT.
+Sample events of a lending axis and marks of a motor axis are ignored.
+
+A forced decimation of pair p at strobe T gives ``res.valid[r]`` in cycle T + 7. With it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - value
+   * - ``data_sin[r]``, ``data_cos[r]``
+     - ``data`` of channels 2p and 2p + 1, as on the sample interface
+   * - ``settled[r]``
+     - ``settled`` of both channels
+   * - ``rail[r]``
+     - bit 0 sine, bit 1 cosine: the channel was active at T and its raw value was 0 or R^3, R being
+       the OSR of the interval ending at T
+
+They hold until the next ``res.valid[r]``, except that a channel that stops being active reads data,
+settled and rail zero. ``sample.valid[n]`` of a lending axis never pulses, and ``res.valid`` of the
+pairs of a motor axis never pulses. ``sample.data`` and ``sample.settled`` of a lending axis show the
+pair results, and ``cfg.evt_lock_lost[n]`` pulses for a lock loss of either pair.
+
+The comparator filters of a lending axis run and give ``comp.valid`` and ``comp.value`` as for a
+motor axis, but its threshold flags and current signs are written low, so they are low from the
+cycle after the first cycle with ``lend[n]`` high.
+
+The stuck-bit, missing-clock and lock-fault flags of a lending axis are computed as above and routed
+by the ``lend[n]`` of the cycle that wrote them. In a cycle that follows a cycle with ``lend[n]``
+high, ``fault.stuck[n]``, ``fault.clk_missing[n]`` and ``fault.lock_fault[n]`` are low, and
+``res.channel_fault[r]`` is the OR of the stuck flags of channels 2p and 2p + 1, the missing-clock
+flag of the axis and the lock fault of pair p. In a cycle that follows a cycle with ``lend[n]`` low,
+``channel_fault`` of both pairs is low. ``sample.fault`` keeps the live channel levels.
+
+``res.tick`` is high in every cycle with K = 0, and ``res.div`` is the divider D in use. LEND changes
+only while the axis is stopped, because the host refuses the change while ENABLE is set, so every
+lending period begins with a start strobe.
+
 Configuration words
 -------------------
 
@@ -822,7 +896,11 @@ The divider is global, in REG_SDM_DIV [5:0], and clamped to 16..40 (25 to 10 MHz
 Status words
 ------------
 
-Each axis has these STATUS words. Unlisted bits and words 3 and 12 to 15 read zero.
+Each axis has these STATUS words. Unlisted bits and words 12 to 15 read zero, and word 3 reads zero
+unless the axis lends. For a lending axis, LOCKED, LOCK_FAULT, LOSS_RUN, the OSR in use of
+SDM_SETTING and LOSSES [15:0] are those of pair 0, and SDM_PAIR and LOSSES [31:16] are those of pair 1.
+LOCK_FAULT and CLK_MISSING show the detector levels, which then reach ``res.channel_fault`` instead of
+``fault``.
 
 From the cycle after the first clock edge of a core reset, SDM_SETTING reads OSR 16, comparator order 1,
 comparator OSR 8 and the divider, and every other bit reads zero. After the reset each bit stays zero
@@ -868,11 +946,11 @@ sample event of an axis, LOCKED, SETTLED, LOCK_FAULT and LOSS_RUN therefore read
    * -
      -
      - [18]
-     - LOCK_FAULT, as ``fault.lock_fault``
+     - LOCK_FAULT, the lock fault level of the axis (``fault.lock_fault`` of a motor axis)
    * -
      -
      - [19]
-     - CLK_MISSING, as ``fault.clk_missing``
+     - CLK_MISSING, the missing-clock level (``fault.clk_missing`` of a motor axis)
    * -
      -
      - [31:24]
@@ -897,6 +975,26 @@ sample event of an axis, LOCKED, SETTLED, LOCK_FAULT and LOSS_RUN therefore read
      - SDM_LOSSES
      - [15:0]
      - LOSSES, lock losses since the start strobe, saturating at 65535
+   * -
+     -
+     - [31:16]
+     - LOSSES of pair 1 of a lending axis, zero for a motor axis
+   * - 3
+     - SDM_PAIR
+     - [8:0]
+     - OSR in use of pair 1 of a lending axis
+   * -
+     -
+     - [17]
+     - LOCKED of pair 1
+   * -
+     -
+     - [18]
+     - LOCK_FAULT of pair 1
+   * -
+     -
+     - [31:24]
+     - LOSS_RUN of pair 1
    * - 4 + c
      - SDM_DATA c
      - [31:0]
@@ -911,7 +1009,7 @@ Reset
 
 A core reset (``rst_ni`` low) returns every register of the bank to its reset state, takes the divider
 and delays as described above, holds every ``sd_clk_o`` low, and leaves every axis stopped with cleared
-filters. The power manager keeps the axis clocks running during reset, so the filter registers are reset
+filters. The power manager keeps the filter clocks running during reset, so the filter registers are reset
 too. The bank leaves reset with K = 0 in the first cycle. The host clears every axis enable in a core reset, so no axis
 runs until software enables it again.
 
@@ -953,6 +1051,10 @@ raises no lock fault for it.
        once, and its pin finishes the current pulse and stays low from the next low phase.
    * - axis enable, park
      - the axis stops at once; when it runs again, its start strobe clears every filter
+   * - resolver OSR (RES_SET)
+     - taken at the next decimation of the pair at which the clamped field differs, as for the OSR
+   * - lending
+     - only while the axis is stopped, and the lending axis starts with its start strobe
 
 Requests that meet
 ------------------
@@ -974,6 +1076,10 @@ Requests that meet
      - both happen; the interfaces are independent
    * - returned clock edge and tick in the same cycle
      - the edge wins and M becomes zero
+   * - mark and strobe in the same cycle
+     - the decimation of the pair is forced at this strobe
+   * - sample event on a lending axis
+     - ignored
 
 Angle, speed and CORDIC
 =======================
@@ -1008,16 +1114,20 @@ Ports
      - Hall inputs, bits 3n to 3n+2 for axis n (H1 to H3), asynchronous
    * - ``cfg``
      - ``sid_cfg_if.angle``
-     - CFG words 24 to 31 and the pwm event delay; drives STATUS words 16 to 23 and ``evt_index``
+     - CFG words 24 to 31, the pwm event delay, RES_SOURCE, the selected resolver and ``res_on``;
+       drives STATUS words 16 to 23 and ``evt_index``
    * - ``event``
      - ``sid_event_if.angle``
      - ``sample_event`` and ``job_event`` per axis
    * - ``angle``
      - ``sid_angle_if.angle``
-     - requests to the CORDIC; ``omega`` per axis
+     - requests to the CORDIC; ``omega`` and ``valid`` per axis
    * - ``fault``
      - ``sid_fault_if.angle``
      - ``encoder`` trip cause per axis, a level
+   * - ``res``
+     - ``sid_res_if.angle``
+     - tracking updates, angle-valid and fault levels of the resolvers
 
 .. list-table:: ``sid_cordic``
    :header-rows: 1
@@ -1437,7 +1547,7 @@ Ports
      - filter samples with settled and fault flags
    * - ``angle``
      - ``sid_angle_if.sched``
-     - sine and cosine results from the CORDIC with their event tags, electrical speed
+     - sine and cosine results from the CORDIC with their event tags, electrical speed and angle valid
    * - ``job``
      - ``sid_job_if.sched``
      - issued job; ``busy`` and ``done`` from the datapath
@@ -1477,6 +1587,8 @@ counts them.
 The slot is complete from the cycle after its last input arrived, and is checked in that cycle. It is
 skipped when the coefficients of the axis are not valid (see Preparation, banks and apply), or when
 any checked channel of its samples was not settled or was faulted when the samples were delivered.
+A complete slot is also skipped when ``angle.valid[n]`` is low. The flag is read in every cycle in
+which the slot is complete and not yet picked.
 Channel c is checked when it is enabled (``AX_CTRL.CH_EN`` bit c) and bit c of
 ``SCHED_CTRL.CH_IGNORE`` is clear. A skipped slot is emptied, the event is counted, and
 ``cfg.evt_skipped[n]`` pulses in the following cycle. A complete slot that passes the check is ready.
@@ -1825,6 +1937,7 @@ The bound checker ``sid_sched_checker`` states these properties:
   disable or park, and a control job is issued only for a ready slot.
 * A skipped slot is never issued, and no control job is issued while the coefficients of its axis are
   not valid.
+* No control job is issued, and no slot is ready, while ``angle.valid`` of its axis is low.
 * Of the ready slots, none with a smaller slack, or an equal slack and a lower axis number, is passed
   over outside an apply reservation. The slack is taken from the checker's own time counter and
   deadlines, for every pair of slots, as in the formal proof, and the slack of a triggered slot stays
@@ -3723,7 +3836,13 @@ Ports
      - CORDIC clock
    * - ``clk_axis_o[3:0]``
      - out
-     - clock of axis n (filters, hysteresis path and modulator)
+     - modulator domain clock of axis n (modulator and hysteresis path)
+   * - ``clk_filter_o[3:0]``
+     - out
+     - filter domain clock of axis n (the filters of its four channels)
+   * - ``clk_res_o``
+     - out
+     - resolver domain clock (``sid_rdc``)
    * - ``clk_cap_o``
      - out
      - capture buffer clock
@@ -3747,6 +3866,11 @@ own idle state.
      - ``angle.req_valid`` or ``cordic_busy``
    * - ``en_axis[n]``
      - ``cfg.axis_enable[n]`` and the park state is not parked (see Park)
+   * - ``en_filter[n]``
+     - the ``en_axis[n]`` condition, or ``cfg.lend[n]`` and any bit of ``cfg.ch_enable[n]`` in every
+       park state
+   * - ``en_res``
+     - any bit of ``cfg.res_on``, or ``res_busy``, in every park state
    * - ``en_cap``
      - ``cap_busy`` and not ``parked``
 
@@ -3829,11 +3953,17 @@ reset and hold 0 while ``rst_ni`` is low.
      - CORDIC
      - ``en_cordic``
    * - 3 to 6
-     - AXIS0 to AXIS3
-     - ``en_axis[n]``
+     - FILTER0 to FILTER3
+     - ``en_filter[n]``
    * - 7
      - CAP
      - ``en_cap``
+   * - 8 to 11
+     - MOD0 to MOD3
+     - ``en_axis[n]``
+   * - 12
+     - RES
+     - ``en_res``
 
 Status
 ------
@@ -3856,12 +3986,16 @@ GLB_STATUS is driven from ``cfg.glb_status`` and shows the current state.
    * - [5]
      - EN_CORDIC
    * - [9:6]
-     - EN_AXIS, one bit per axis
+     - EN_FILTER, one bit per axis
    * - [10]
      - EN_CAP
    * - [11]
      - ISOLATE_DP
-   * - [31:12]
+   * - [15:12]
+     - EN_MOD, ``en_axis``, one bit per axis
+   * - [16]
+     - EN_RES
+   * - [31:17]
      - zero
 
 Resets
@@ -3876,6 +4010,10 @@ Assertions
 ----------
 
 The bound checker ``sid_pm_checker`` states that every enable is high in a cycle with either reset low,
+that ``en_res`` is high in the cycle after a cycle with a resolver on or ``res_busy``, that
+``en_filter[n]`` is high in the cycle after a cycle in which axis n lends with a channel enabled, that no
+modulator domain is enabled without its filter domain, that the filter domain of an axis that does not
+lend is low from the second cycle of PARKED on (with the same exception),
 that ``en_dp`` is high in the cycle after ``dp_request`` or ``dp_busy``, that the axis enables and
 ``en_dp`` are low from the second cycle of PARKED on (unless a reset was asserted in the previous
 cycle), that ``en_cap`` is low from the second cycle of ``parked`` on (with the same exception), that
@@ -4113,3 +4251,626 @@ consecutive cycles is not written in the second, that a host read accesses its o
 read none, and that every memory access follows a cycle with ``cap_busy`` high outside park. The formal
 proof ``cap-safety`` proves these properties, and the answers and CAP_STATUS against a reference
 model, for every reachable state of a 4-slot ring.
+
+Resolver interface
+==================
+
+An axis that drives no motor can lend its four channels to two resolvers, and a motor axis can then
+take its rotor angle from one of them instead of its encoder or Hall sensors. One excitation serves
+every resolver. The resolver unit (``sid_rdc``) generates the excitation, places the decimation marks
+of the lent channels, demodulates their samples, tracks angle and speed per resolver with its own
+vectoring CORDIC and a type-II loop, checks the signals, and hands each new angle to the angle unit,
+which turns it into the electrical angle of the motor axis. The rest of the control path is unchanged:
+the angle unit still delivers the electrical angle extrapolated to the sampling vertex and the speed.
+
+Pair p (0 or 1) of a lending axis n is resolver r = 2n + p. It uses channels 4n + 2p (sine winding) and
+4n + 2p + 1 (cosine winding). ``sid_rdc`` runs on the resolver domain's gated clock and is reset by
+``rst_ni``.
+
+Ports
+-----
+
+.. list-table:: ``sid_rdc``
+   :header-rows: 1
+
+   * - port
+     - direction or modport
+     - use
+   * - ``clk_i``
+     - in
+     - resolver domain clock, ``clk_i`` gated by ``pm.en_res``
+   * - ``rst_ni``
+     - in
+     - core reset, synchronous, active low
+   * - ``res_exc_o``
+     - out
+     - excitation bit stream, a register
+   * - ``res_exc_en_o``
+     - out
+     - excitation amplifier enable, a register
+   * - ``cfg``
+     - ``sid_cfg_if.rdc``
+     - resolvers on, excitation set (shadow and active), amplitude, commit pending, per-resolver
+       words; drives ``res_apply``, the resolver status words, ``res_state``, ``evt_res_fault`` and
+       ``evt_res_valid``. The host takes ``res_apply`` only while the commit is pending and ``rst_ni``
+       is high
+   * - ``pm``
+     - ``sid_pm_if.rdc``
+     - ``en_res``; drives ``res_busy``
+   * - ``res``
+     - ``sid_res_if.rdc``
+     - modulator tick, divider, demodulation samples, rail and channel faults in; marks, tracking
+       updates, angle-valid and fault levels out
+
+The interface ``sid_res_if`` (instance ``res`` in ``sid_foc_top``) carries, per resolver r:
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - from, to
+     - meaning
+   * - ``tick``
+     - bank, ``sid_rdc``
+     - high in every cycle with divider count K = 0 (the bank's tick)
+   * - ``div``
+     - bank, ``sid_rdc``
+     - divider D in use
+   * - ``valid[r]``
+     - bank, ``sid_rdc``
+     - one-cycle pulse: a forced decimation of the pair's two channels is out
+   * - ``data_sin[r]``, ``data_cos[r]``
+     - bank, ``sid_rdc``
+     - the decimation's ``data`` of the sine and cosine channel, held until the next ``valid[r]``
+   * - ``settled[r]``
+     - bank, ``sid_rdc``
+     - both channels settled at that decimation
+   * - ``rail[r]``
+     - bank, ``sid_rdc``
+     - bit 0 sine, bit 1 cosine: the channel's raw value at that decimation was 0 or R^3; zero for a
+       channel that was inactive at the decimation
+   * - ``channel_fault[r]``
+     - bank, ``sid_rdc``
+     - level: a stuck flag of either channel, the lender's missing clock, or the pair's lock fault
+   * - ``mark[r]``
+     - ``sid_rdc``, bank
+     - one-cycle pulse that forces a decimation of the pair
+   * - ``update_valid``, ``update_res``
+     - ``sid_rdc``, angle unit
+     - one-cycle pulse: a tracking update of resolver ``update_res``
+   * - ``update_angle``, ``update_speed``
+     - ``sid_rdc``, angle unit
+     - the corrected angle at the stamp and the speed, valid with ``update_valid``
+   * - ``update_age``
+     - ``sid_rdc``, angle unit
+     - cycles from the stamp to the cycle of ``update_valid``, saturating at 65535
+   * - ``angle_valid[r]``
+     - ``sid_rdc``, angle unit
+     - the resolver's VALID flag
+   * - ``fault[r]``
+     - ``sid_rdc``, angle unit
+     - the resolver's fault level (see Checks and faults)
+
+Lending and angle source
+------------------------
+
+Four fields of AX_CTRL control lending and the resolver source.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - [11]
+     - LEND
+     - the axis lends its channels to resolvers 2n and 2n + 1
+   * - [12]
+     - RES_SOURCE
+     - the axis takes its angle from a resolver (ANGLE_SRC is then ignored)
+   * - [14:13]
+     - LENDER
+     - the lending axis of that resolver
+   * - [15]
+     - PAIR
+     - the pair of that resolver
+
+A resolver is *on* while its lender has LEND set and both channels of its pair are enabled in the
+lender's CH_EN. The host computes ``cfg.res_on`` from its registers. A resolver's tracking runs while it
+is on, whether or not a motor axis selects it and whether or not that axis is enabled.
+
+A write to AX_CTRL of axis n is refused with PSLVERR, and changes nothing, when in its setup cycle:
+
+* ENABLE is 1 and the write changes LEND, RES_SOURCE, LENDER or PAIR;
+* the written ENABLE and the resulting LEND are both 1 (a lending axis cannot be enabled);
+* the write sets LEND while two other axes lend (at most two axes lend, so at most four resolvers
+  exist);
+* the write clears LEND while another axis has RES_SOURCE set with LENDER n;
+* the resulting RES_SOURCE is 1 and LENDER is n, or axis LENDER does not lend, or another axis has
+  RES_SOURCE set with the same LENDER and PAIR.
+
+A write that leaves LEND, RES_SOURCE, LENDER and PAIR unchanged is checked only against the second rule
+and otherwise follows the rules of release 1.0, so ANGLE_SRC can still change while the axis runs and
+a lending axis can never be enabled. A write with PSTRB byte 1 low leaves bits [15:8] unchanged and is checked
+with their old values.
+
+A lending axis is held disabled, its modulator domain is gated and its gates are all-off. Its channels
+run while LEND is set and its filter domain is enabled, whatever ENABLE says. Their comparator filters
+run, but their threshold flags and current signs are held low, so the thresholds of a lent channel are
+unused. The stuck-bit, missing-clock and lock detectors stay active and report to the resolver through
+``res.channel_fault``; they do not raise the lender's own trip causes. ``sample.valid`` of a lending
+axis never pulses.
+
+Excitation
+----------
+
+The excitation runs from the cycle after a resolver turns on (the first cycle with a bit of
+``cfg.res_on`` set) to the cycle in which the last one turns off (the first cycle with every bit
+clear), so RUNNING in RES_STATE is "any resolver on" delayed by one cycle, and a core reset clears it.
+After a core reset with a resolver on, RUNNING is set from the second cycle after the reset. The phase
+counter X counts clock cycles 0 to P - 1 and wraps,
+P being the active RES_PERIOD, and X is 0 in the first running cycle. The excitation value in a cycle is
+
+  v = AMPL x sin(2 pi X / P)
+
+from a quarter-wave sine table of 512 points, with the phase rounded to 1/2048 turn, within 2^-9 of
+full scale. AMPL is the RES_AMPL field taken as a fraction of full scale (``0x8000`` = 1.0) and clamped
+to ``0x6666`` (0.8). The value is 0 in the first four running cycles while its pipeline fills, and a
+new AMPL reaches it four cycles after the register changes. At every tick n in a running cycle a
+second-order sigma-delta modulator makes one bit y(n), which is 1 when s2(n) >= 0, and updates
+s1(n+1) = s1(n) + v(n) - Y(n) and s2(n+1) = s2(n) + s1(n+1) - Y(n), with Y = +2^15 for a 1 and -2^15
+for a 0 and v in units of 2^-15 of full scale. The mean of the bit stream therefore follows v one tick
+later. Both states are cleared while the excitation is stopped and saturate at 2^20 - 1 in magnitude.
+The bit leaves on ``res_exc_o`` in the cycle after the tick and holds until the next one; 1 stands for
++1 and 0 for -1 of full scale. ``res_exc_en_o`` is 1 in exactly the running cycles. Both pins are 0 while the excitation
+is stopped, during a core reset, and from the cycle after the last resolver turns off.
+
+The cycle with X = floor(P/4) is a positive peak and the cycle with X = floor(P/4) + P/2 a negative
+peak. For the DC-level check a negative peak follows the positive peak half a period before it.
+
+Excitation set
+--------------
+
+The excitation set is RES_PERIOD and the eight RES_SET words (OSR and phase delay D of each resolver).
+Software writes the shadow words and then RES_CMD.COMMIT. The commit write is refused with PSLVERR when,
+in its setup cycle, the shadow set lies outside these ranges:
+
+* PERIOD even, from 20000 to 80000 cycles (20 kHz down to 5 kHz);
+* every OSR from 16 to 256;
+* every 4 x D below PERIOD;
+* every 3 x OSR x DIV at most PERIOD, DIV being REG_SDM_DIV clamped to 16..40, so that a mark comes
+  within half a period of its stamp.
+
+A write to a shadow word while the commit is pending is refused, and a commit write while it is pending
+changes nothing, as for the parameter sets. A write to RES_CMD with COMMIT 0, or with PSTRB[0] low, is
+no commit and is not checked. A commit write while the commit is pending is checked like any other,
+against SDM_DIV of its setup cycle. While the excitation runs the set is applied at the next
+positive peak. ``cfg.res_apply`` pulses in that cycle, the active words take the shadow values at its end,
+and COMMIT clears. While no resolver is on, the host applies a pending commit itself, with the same
+copy, in the cycle after the write's setup cycle or after the cycle in which the last resolver turned
+off (``sid_rdc`` is then not clocked). The new set governs from the cycle after the apply. The apply cycle
+(X = floor(P/4) of the old period) takes no stamp. In the cycle after it X = floor(P/4) of the new P,
+and that cycle is the positive peak of the new set, so the peaks stay half a period apart and the new
+OSR and D are used for every stamp from that peak on. A stamp taken before the apply keeps its mark
+under the old set.
+An apply keeps the tracking state and VALID of every resolver (see Tracking). The samples are unsettled
+for three decimations after an OSR change or a lost lock and are skipped without losing time.
+
+The decimation of a pair locks when half the excitation period is a whole number of OSR x D clock
+cycles. The table gives the settings that lock and pass the ranges above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - excitation
+     - PERIOD
+     - divider: OSR
+   * - 5 kHz
+     - 80000
+     - 16: 20, 25, 50, 100, 125, 250. 20: 16, 20, 25, 40, 50, 80, 100, 125, 200, 250. 25: 16, 20, 25,
+       32, 40, 50, 64, 80, 100, 160, 200. 32: 25, 50, 125, 250. 40: 20, 25, 40, 50, 100, 125, 200, 250
+   * - 10 kHz
+     - 40000
+     - 16: 25, 50, 125, 250. 20: 20, 25, 40, 50, 100, 125, 200, 250. 25: 16, 20, 25, 32, 40, 50, 80,
+       100, 160, 200. 32: 25, 125. 40: 20, 25, 50, 100, 125, 250
+   * - 20 kHz
+     - 20000
+     - 16: 25, 125. 20: 20, 25, 50, 100, 125, 250. 25: 16, 20, 25, 40, 50, 80, 100, 200. 40: 25, 50, 125
+
+Demodulation
+------------
+
+The windings return the excitation delayed by the phase shift of the amplifier, the resolver and the
+cables, which software measures and programs as D in cycles. For each peak at cycle k the stamp of
+resolver r is cycle s = k + D, the centre of its demodulation window. The mark comes the data filter's
+group delay later, in cycle
+
+  s + G, G = floor(3 x OSR x DIV / 2)
+
+with OSR and D of the resolver's active set and DIV the divider in use at the stamp. ``res.mark[r]``
+pulses in that cycle for every resolver that is on. The bank treats a mark of a lending axis's pair
+exactly as it treats a sample event of a motor axis, per pair: each pair of a lending axis has its own
+decimation counter with the OSR of its resolver (RES_SET, not SDM_FILTER), its own pending flag, lock,
+settling count, LOSS_RUN and lock fault (with the lender's LOCK_LIMIT), and its decimations at a mark
+are output on ``res.valid[r]`` in the cycle in which a sample event's would be on ``sample.valid``.
+
+A resolver has at most one stamp whose mark is due. A stamp that comes before the due mark of its
+resolver, which only an apply that shortens D can bring about, is skipped. No mark is placed for it,
+and the earlier mark keeps its timing. A mark in the cycle of the next stamp is no longer due, so that
+stamp takes its own mark. This is the case at every stamp when 3 x OSR x DIV equals PERIOD.
+
+Each sample is multiplied by the sign of its peak: S = data_sin and C = data_cos at a positive peak,
+S = -data_sin and C = -data_cos at a negative peak. With a healthy resolver S = A sin(psi) and
+C = A cos(psi), A being the same for both.
+
+Tracking
+--------
+
+``sid_rdc`` serves the samples of all resolvers in the order of their ``res.valid`` pulses from a queue of
+four, lower r first within one cycle. At most one sample of a resolver is in flight, because its marks
+are half a period apart. A sample that is not settled is a skip: it is served without an update, and
+the last used stamp stays. A settled sample is an update:
+
+* The vectoring CORDIC gives psi = atan2(S, C) as an unsigned fraction of a turn, within 2^-19 turn
+  when M >= 2^12, and the magnitude M = sqrt(S^2 + C^2) within 2^-12 of M plus 4.
+* Prediction. With dt the cycles from the last used stamp to this stamp (saturating at 2^24 - 1),
+  theta_p = theta + floor(omega x dt / 2^8) mod 2^32.
+* Error. e = psi - theta_p, taken as a signed 32-bit number (mod 2^32).
+* Correction. theta' = theta_p + floor(e x KP_MANT / 2^(16 + KP_SHIFT)) mod 2^32 and
+  omega' = omega + floor(e x KI_MANT / 2^(16 + KI_SHIFT)), saturated to -(2^31 - 1)..2^31 - 1.
+
+theta is the resolver angle as an unsigned fraction of a turn (2^-32 turn) and omega the speed in the
+angle unit's format (signed, 2^-40 turn per cycle). The first update after a restart initializes the
+loop: theta' = psi, omega' = 0 and e = 0. Every update hands ``theta'``, ``omega'`` and the age of the stamp
+to the angle unit on ``res.update_valid`` and becomes the last used stamp.
+
+Against a double-precision evaluation of the same steps from the same samples and states, psi and
+theta' agree within 2 LSB of 2^-16 turn and omega' within 2 LSB of 2^-32 turn per cycle for a KI gain KI_MANT x 2^-(16 + KI_SHIFT) up to
+2^-4 (the psi error reaches omega' scaled by that gain).
+
+For a lone resolver ``res.update_valid`` comes at most 44 cycles after its ``res.valid``, so the angle
+unit holds the new angle at most 48 cycles after the filter outputs. When four marks coincide, the
+update of the last is out at most 196 cycles after their ``res.valid``. Every update comes at most 196
+cycles after its ``res.valid``, and at most 44 cycles after it when no settled sample waits ahead of
+it; a skip takes no time. Every ``res.valid`` of a
+resolver that is on is served exactly once, as an update or a skip, in the order of arrival. A
+resolver that turns off while its sample is queued or in progress drops it, and no update is given.
+
+Angle valid and acquisition
+---------------------------
+
+Each resolver is off, acquiring or valid. It starts acquiring when it turns on, after a core reset and
+after every fault; it then counts its updates (UPDATES) and its run of good updates, an update being
+good when neither magnitude check fails and, with ERR_LIMIT not 0, \|e\| < ERR_LIMIT x 2^16. VALID is
+set at the update that makes the run reach VALID_COUNT (0 acts as 1). An apply of the excitation set
+and a skip leave the state, the counts and VALID unchanged. A resolver that turns off clears VALID with
+no fault. ``cfg.evt_res_valid[r]`` pulses in the first cycle in which VALID shows its new value, the
+cycle after the update, channel fault or turn-off that changed it. A core reset clears VALID without
+an ``evt_res_valid`` pulse.
+
+When ACQ_LIMIT is not 0 and an update leaves UPDATES at ACQ_LIMIT or more while VALID is 0, the
+acquisition has timed out: that is a fault (ACQ). ACQ is judged on the VALID that the run of good updates
+gives, before a failing check of the same update clears it, so a valid resolver never raises ACQ.
+
+Checks and faults
+-----------------
+
+Each update makes these checks. A limit of 0 disables its check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault bit
+     - check
+   * - 0 MAG_LOW
+     - floor(M / 2^8) < MAG_MIN (lost excitation, open winding)
+   * - 1 MAG_HIGH
+     - MAG_MAX not 0 and floor(M / 2^8) > MAG_MAX (clipping)
+   * - 2 RAIL
+     - RAIL_CHECK set and either channel's raw value at a rail (``res.rail``)
+   * - 3 DC
+     - at an update of a negative peak whose preceding positive peak was an update: for either channel,
+       dc = floor((x_pos + x_neg) / 2) with x the channel's ``data`` at the two marks, and
+       \|dc\| > DC_LIMIT x 2^8
+   * - 4 TRACK
+     - VALID and \|e\| >= ERR_LIMIT x 2^16
+   * - 5 SPEED
+     - SPEED_MAX not 0 and \|omega'\| > SPEED_MAX
+   * - 6 ACQ
+     - the acquisition timed out (above)
+   * - 7 CHANNEL
+     - ``res.channel_fault[r]``, checked in every cycle while the resolver is on
+
+The mean of two opposite peaks also holds the change of the winding signal over half a period, about
+A pi dpsi for an angle step of dpsi turns between the two samples, so DC_LIMIT must allow for the
+highest speed. The open-winding checks rely on the board. The front end must bias an open winding to a level outside
+the normal signal range, so that its channel's raw value sits at a rail or its DC level leaves the
+window. With the sine winding open at resolver angle 0 the magnitude can stay in its window, and the
+DC level (the winding signal cancels in the mean of two opposite peaks) or the rail decides.
+
+Each check decides at an update, so within one excitation period. A failing check raises its bits on
+``cfg.evt_res_fault[r]`` for one cycle, in the cycle after the update (for CHANNEL, in the cycle after
+the channel fault rises), restarts the acquisition (VALID is cleared and the next update
+initializes the loop), and raises the fault level ``res.fault[r]``. The level is high from the cycle
+after that update until the cycle after the next update at which no check fails, and in every cycle in
+which the channel fault is present. While the channel fault is present the acquisition restarts in
+every cycle. CHANNEL is raised on ``cfg.evt_res_fault`` one cycle after the channel fault appears, and
+in the bits of every update made while it is present. A channel fault that is present in the cycle in
+which its resolver turns on, or in the first cycle after a core reset, appears in that cycle. A
+resolver that is off has no fault level: ``res.fault[r]`` is 0 in every cycle in which
+``cfg.res_on[r]`` is 0, the cycle of the turn-off included.
+
+The host keeps RES_FAULT[r], a write-one-to-clear register that collects the bits of
+``cfg.evt_res_fault[r]``, and sets GLB_IRQ_STATUS.RES_FAULT at every such event and
+GLB_IRQ_STATUS.RES_VALID at every ``cfg.evt_res_valid`` pulse.
+
+The angle unit raises ``fault.encoder[n]`` of a motor axis with RES_SOURCE from the fault level of its
+resolver, so protection treats a resolver fault as the axis's position-sensor fault (CAUSE_ENCODER,
+with its enable and scope). A re-arm clears the cause once the level is low. The scheduler issues no
+job of the axis until the resolver is valid again, so after a re-arm the resolver must reacquire before
+the gates switch.
+
+Resolver source in the angle unit
+---------------------------------
+
+A motor axis with RES_SOURCE takes the updates of resolver r = 2 LENDER + PAIR. The ratio of motor to
+resolver pole pairs is POLE_PAIRS (ENC_POLES) and the offset OFFSET (ENC_OFFSET), the electrical angle
+at resolver angle 0. For an update in cycle u with angle theta', speed omega' and age a, the stamp is
+ts = u - a, and from cycle u + 4 on the unit's live angle and speed are
+
+  theta(t) = POLE_PAIRS x theta' + OFFSET + floor(omega_e x (t - ts) / 2^8) mod 2^32,
+  omega_e = POLE_PAIRS x omega', saturated to -(2^31 - 1)..2^31 - 1,
+
+kept as a 40-bit angle that advances by omega_e every cycle until the next update. ``angle.omega[n]`` is
+omega_e. The vertex and output angles are formed as for the encoder with L = 0, because theta(t)
+already stands for cycle t:
+
+  VERTEX = theta + floor((omega x (0 - DELAY) + 128) / 2^8), OUT = theta + floor((omega x ADVANCE + 128) / 2^8).
+
+``angle.valid[n]`` is 1 for an encoder or Hall axis. For a resolver-source axis it is 1 while the
+resolver is on with ``res.angle_valid`` set, POLE_PAIRS is not 0 and the axis holds an update taken
+since its angle last restarted. It follows these conditions one cycle later and rises at the
+earliest in cycle u + 4 of the first update that the axis takes.
+
+The angle of a resolver-source axis restarts when RES_SOURCE is set, when LENDER or PAIR changes,
+and in every cycle in which its resolver is off or ``res.fault`` of its resolver is high. A restart
+sets the angle to OFFSET and the speed to 0 from the next cycle and drops every update of an earlier
+cycle that has not yet been shown. Because the fault level rises in the cycle after an update whose
+checks failed, that update is never shown, and the first update after the restart is taken.
+
+OFFSET is held inside the 40-bit angle, so a change of OFFSET moves theta two cycles later without a
+restart. POLE_PAIRS is taken in the cycle of each update and governs from the next update. The unit
+takes one update per cycle. Should two axes select one resolver, the lower axis takes its updates.
+
+ENC_THETA and ENC_OMEGA show theta and omega_e, ENC_FLAGS.READY shows ``angle.valid`` and CFG_ERROR
+is set when POLE_PAIRS is 0. The other status fields keep their encoder meaning, because the encoder
+tracking of the axis continues. ``fault.encoder[n]`` of a resolver-source axis is the fault level of
+its resolver while the resolver is on, in the same cycle, and the encoder flags do not reach it.
+
+The scheduler treats a slot of an axis whose ``angle.valid`` is low when the slot is checked like a slot
+with an unsettled sample: it is skipped and counted, and the skip counts toward MISSED_LIMIT. So the
+gates of an axis enabled on a resolver that is not yet valid stay all-off until the first job after it
+becomes valid, and software should enable such an axis once RES_STATE shows the resolver valid.
+
+Power
+-----
+
+Each axis domain is split in two behind its own clock gates. The filter domain holds the filters of the
+axis's four channels and the modulator domain its modulator and hysteresis path. The resolver domain
+holds ``sid_rdc``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - enable
+     - condition
+   * - ``en_filter[n]``
+     - ``cfg.axis_enable[n]`` and not parked, or LEND of axis n with any channel enabled (also while
+       parked)
+   * - ``en_axis[n]`` (modulator domain)
+     - ``cfg.axis_enable[n]`` and not parked, as in release 1.0
+   * - ``en_res``
+     - any resolver on, or ``res_busy``
+
+``res_busy`` is high while ``sid_rdc`` holds a queued sample or an update in progress, and, while no
+resolver is on, until a VALID cleared by the turn-off and its ``evt_res_valid`` pulse have been clocked,
+that is in the cycle in which the last resolver turns off and in the next one. Resolver tracking
+is position tracking, so in park the resolver domain and the filter domains of lending axes stay
+enabled beside the encoder and register domains, and nothing else. Every enable is high during either
+reset. The counters PM_COUNT[3..6] count the filter domains, PM_COUNT[8..11] the modulator domains and
+PM_COUNT[12] the resolver domain.
+
+Registers
+---------
+
+.. list-table:: global resolver registers
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x080
+     - RES_PERIOD
+     - RW, shadow
+     - 40000
+     - [16:0] PERIOD, excitation period in cycles
+   * - 0x084
+     - RES_AMPL
+     - RW
+     - 0
+     - [15:0] AMPL, excitation amplitude, used from the next tick
+   * - 0x088
+     - RES_CMD
+     - RW, core
+     - 0
+     - [0] COMMIT: writing 1 requests the shadow excitation set to be applied; reads 1 while pending
+   * - 0x08C
+     - RES_PERIOD_ACTIVE
+     - RO
+     - 40000
+     - [16:0] active PERIOD
+   * - 0x090
+     - RES_STATE
+     - RO, core
+     - \-
+     - [7:0] ON per resolver, [15:8] VALID per resolver, [16] RUNNING
+   * - 0x0A0 + 4r
+     - RES_SET[r], r = 0..7
+     - RW, shadow
+     - 0x000000FA
+     - [8:0] OSR, [31:16] D, phase delay in cycles
+   * - 0x0C0 + 4r
+     - RES_SET_ACTIVE[r]
+     - RO
+     - 0x000000FA
+     - active RES_SET[r]
+
+Resolver r has a block of sixteen words at 0x800 + 0x40 r.
+
+.. list-table:: resolver block
+   :header-rows: 1
+
+   * - word
+     - name
+     - access
+     - fields
+   * - 0
+     - RES_KP
+     - RW
+     - [15:0] KP_MANT, [20:16] KP_SHIFT
+   * - 1
+     - RES_KI
+     - RW
+     - [15:0] KI_MANT, [20:16] KI_SHIFT
+   * - 2
+     - RES_MAG
+     - RW
+     - [15:0] MAG_MIN, [31:16] MAG_MAX, in units of 2^8 sample LSB
+   * - 3
+     - RES_DC
+     - RW
+     - [15:0] DC_LIMIT, in units of 2^8 sample LSB; [16] RAIL_CHECK
+   * - 4
+     - RES_TRACK
+     - RW
+     - [15:0] ERR_LIMIT, in units of 2^-16 turn; [23:16] VALID_COUNT
+   * - 5
+     - RES_ACQ
+     - RW
+     - [15:0] ACQ_LIMIT, updates
+   * - 6
+     - RES_SPEED_MAX
+     - RW
+     - [31:0] SPEED_MAX, unsigned, 2^-40 turn per cycle
+   * - 8
+     - RES_ANGLE
+     - RO, core
+     - theta' of the last update
+   * - 9
+     - RES_SPEED
+     - RO, core
+     - omega' of the last update
+   * - 10
+     - RES_PSI
+     - RO, core
+     - psi of the last update
+   * - 11
+     - RES_MAG_ST
+     - RO, core
+     - [24:0] M of the last update
+   * - 12
+     - RES_ERROR
+     - RO, core
+     - e of the last update, signed
+   * - 13
+     - RES_FLAGS
+     - RO, core
+     - [0] ON, [1] VALID, [2] SETTLED (last sample), [3] ACQUIRING, [4] FAULT (the level),
+       [15:8] the fault bits of the last update and the live channel fault, [31:16] UPDATES since the
+       last restart, saturating
+   * - 14
+     - RES_DC_ST
+     - RO, core
+     - [15:0] dc of the sine channel, [31:16] dc of the cosine channel, floor(dc / 2^8), signed,
+       from the last DC check
+   * - 15
+     - RES_FAULT
+     - W1C
+     - [7:0] fault bits seen since the last clear
+
+Words 0 to 6 and RES_FAULT reset to 0 with the host; word 7 is reserved: it reads zero and ignores writes, which complete normally. Words 8 to 12
+and 14 read zero after a core reset until the first update, and RES_FLAGS shows the live ON, ACQUIRING
+and FAULT bits. RES_DC_ST is written at every update of a negative peak that follows a positive
+update, whatever DC_LIMIT, and each half saturates to -32768..32767. Words 8 to 14 show an update from
+the cycle after its ``res.update_valid``. A skip changes only SETTLED, which reads 0 by the cycle after
+the next update or 200 cycles after the skip's ``res.valid``. The bits ON, VALID, ACQUIRING and FAULT
+of RES_FLAGS are live: in every cycle they show ``cfg.res_on[r]``, ``res.angle_valid[r]``, ON and not
+VALID, and ``res.fault[r]``. Bit 15 is set by the CHANNEL bit of the last update and, while the
+resolver is on, by the channel fault of the same cycle. Offsets 0x0A0 to 0x0DF outside the words above,
+0x094 to 0x09F, 0x0E0 to 0x7FF and 0xA00 to 0xFFF are unmapped.
+
+Resets
+------
+
+A core reset stops the excitation (both pins 0 from the first reset edge), returns every resolver to
+acquiring with no update (VALID 0, fault level 0), clears RES_CMD.COMMIT and empties the queue. The
+lending settings, the angle sources, the shadow and active excitation sets, the amplitude and the
+resolver words are host registers and are kept, so the excitation restarts with X = 0 in the second cycle
+after the reset when a resolver is on (the first running cycle), and every resolver reacquires. The bank's lent channels restart
+from their start strobe like every channel after a core reset.
+
+A host reset returns every resolver register to its reset value: LEND, RES_SOURCE, LENDER and PAIR
+clear, so every resolver turns off and the excitation stops; both sets return to their reset values and
+a pending commit is dropped. ``sid_rdc`` sees its resolvers turn off and drops their state.
+
+An access in the first cycle after either reset follows the host section: after a core reset RES_STATE
+shows ON as soon as a resolver is on and RUNNING from the next cycle, and the resolver status words
+read zero except the live bits of RES_FLAGS (ON, VALID, ACQUIRING, FAULT and the channel bit); after a
+host reset every resolver register reads its reset value.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - shadow write and the apply of a pending excitation commit
+     - the write answers PSLVERR while the commit is pending in its setup cycle
+   * - commit write and the apply of an earlier excitation commit
+     - the copy happens and the new commit stays pending, of the same shadow set
+   * - core reset and the host's own apply of a pending excitation commit
+     - the core reset wins: the commit is cleared and the active set is kept, also when the reset
+       falls in the answer cycle of the commit write
+   * - two AX_CTRL writes that together would break a lending rule
+     - the transfers are taken one at a time, so the second is checked against the first's result
+   * - a resolver turns off while its sample is queued
+     - the sample is dropped and no update is given
+   * - mark of a stamp from before an apply
+     - the mark keeps its old timing
+   * - stamp of the new set while a mark of the old set is still due
+     - the new stamp is skipped and the old mark comes at its time; a stamp in the cycle of the old
+       mark is taken
+   * - a failing check and the change to VALID in one update
+     - the fault wins: VALID is cleared
+   * - channel fault and an update in the same cycle
+     - both act; the fault level is high
+
+Assertions
+----------
+
+The bound checker ``sid_rdc_checker`` states that every ``res.valid`` of a resolver that is on is served
+exactly once, that a resolver's samples are served in their order, that each is served within 200
+cycles, and that the excitation pins are 0 while no resolver is on. The bound checker
+``sid_host_checker`` states that no lending axis is enabled, that at most two axes lend, that every
+resolver-source axis names another axis that lends and no resolver is taken twice, and that the range
+check of the excitation set is current whenever a commit is decided. The same service properties are
+proved by SymbiYosys (``make formal-rdc-service``) on the service and queue submodule
+``sid_rdc_service`` at a reduced size (4 resolvers, a queue of 2, 4-step jobs) by k-induction at depth
+16: every sample is served only while outstanding and held in exactly one place, within
+DEPTH x (L + 1) + L + 2 cycles for a queue of DEPTH and jobs of L + 1 steps (L = 30 and 156 cycles at
+the real size), with its own stamp, sign and settled flag, in arrival order, and a queue slot takes at
+most one entry.

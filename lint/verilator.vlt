@@ -13,3 +13,7 @@ lint_off -rule SYMRSVDWORD -file "*rtl/common/sid_trip_if.sv"
 // the capture buffer plans every memory access a cycle ahead through cap_busy, so only its bound
 // checker reads the enable
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/sid_pm_if.sv" -match "*'en_cap'*"
+
+// the resolver unit is idle whenever its clock stops, so it needs nothing of its enable but the
+// clock itself
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/sid_pm_if.sv" -match "*'en_res'*"

@@ -9,4 +9,5 @@
 -f rtl/hyst/sid_hyst.f
 -f rtl/prot/sid_prot.f
 -f rtl/cap/sid_cap.f
+-f rtl/rdc/sid_rdc.f
 rtl/top/sid_foc_top.sv

@@ -7,3 +7,5 @@
 -f rtl/prot/sid_prot_sva.f
 -f rtl/pm/sid_pm_sva.f
 -f rtl/cap/sid_cap_sva.f
+-f rtl/host/sid_host_sva.f
+-f rtl/rdc/sid_rdc_sva.f

@@ -19,6 +19,22 @@ interface sid_cfg_if;
   sid_prm_words_t prm[NUM_AXES];
   sid_prm_words_t prm_shadow[NUM_AXES];
 
+  // resolvers: lending, angle source, excitation set, per-resolver words
+  logic [NUM_AXES-1:0] lend;
+  logic [NUM_AXES-1:0] res_source;
+  logic [RES_W-1:0] res_select[NUM_AXES];
+  logic [NUM_RES-1:0] res_on;
+  logic [RES_PERIOD_W-1:0] res_period_shadow;
+  logic [RES_PERIOD_W-1:0] res_period;
+  sid_word_t res_set_shadow[NUM_RES];
+  sid_word_t res_set[NUM_RES];
+  logic [RES_AMPL_W-1:0] res_ampl;
+  logic res_commit_pending;
+  logic res_apply;
+  sid_word_t res_cfg[NUM_RES][RES_CFG_WORDS];
+  sid_word_t res_status[NUM_RES][RES_STATUS_WORDS];
+  sid_word_t res_state;
+
   // commit and re-arm
   logic [NUM_AXES-1:0] commit_pending;
   logic [NUM_AXES-1:0] apply;
@@ -50,6 +66,8 @@ interface sid_cfg_if;
   logic [NUM_AXES-1:0] evt_skipped;
   logic evt_cap_triggered;
   logic evt_parked;
+  logic [RES_FAULT_W-1:0] evt_res_fault[NUM_RES];
+  logic [NUM_RES-1:0] evt_res_valid;
 
   modport host(
       output park_request, sdm_div, restart, cap_trigger_sw, cap_ctrl,
@@ -60,16 +78,19 @@ interface sid_cfg_if;
       input pm_count,
       input glb_status, cap_status,
       input evt_trip, evt_overrun, evt_lock_lost, evt_index, evt_skipped, evt_cap_triggered,
-      input evt_parked
+      input evt_parked,
+      output lend, res_source, res_select, res_on, res_period_shadow, res_period, res_set_shadow,
+      output res_set, res_ampl, res_commit_pending, res_cfg,
+      input res_apply, res_status, res_state, evt_res_fault, evt_res_valid
   );
 
   modport sdm(
-      input sdm_div, axis_enable, ch_enable, cfg,
+      input sdm_div, axis_enable, ch_enable, cfg, lend, res_on, res_set,
       output sdm_status, evt_lock_lost
   );
 
   modport angle(
-      input axis_enable, angle_src, cfg,
+      input axis_enable, angle_src, cfg, res_source, res_select, res_on,
       output enc_status, evt_index
   );
 
@@ -99,13 +120,19 @@ interface sid_cfg_if;
   );
 
   modport pm(
-      input park_request, axis_enable,
+      input park_request, axis_enable, lend, ch_enable, res_on,
       output pm_count, glb_status, evt_parked
   );
 
   modport cap(
       input cap_ctrl, cap_trigger_sw, capture_select,
       output cap_status, evt_cap_triggered
+  );
+
+  modport rdc(
+      input res_on, res_period_shadow, res_period, res_set_shadow, res_set, res_ampl,
+      input res_commit_pending, res_cfg,
+      output res_apply, res_status, res_state, evt_res_fault, evt_res_valid
   );
 
 endinterface

@@ -122,12 +122,25 @@ package sid_pkg;
   localparam logic [PADDR_W-1:0] REG_CAP_CTRL = 14'h0020;
   localparam logic [PADDR_W-1:0] REG_CAP_STATUS = 14'h0024;
   localparam logic [PADDR_W-1:0] REG_PM_COUNT_BASE = 14'h0040;
-  localparam int PM_COUNT_WORDS = 8;
+  localparam int PM_COUNT_WORDS = 13;
   localparam int PM_COUNT_TOTAL = 0;
   localparam int PM_COUNT_DP = 1;
   localparam int PM_COUNT_CORDIC = 2;
-  localparam int PM_COUNT_AXIS0 = 3;
+  localparam int PM_COUNT_FILTER0 = 3;
   localparam int PM_COUNT_CAP = 7;
+  localparam int PM_COUNT_MOD0 = 8;
+  localparam int PM_COUNT_RES = 12;
+
+  // resolver set, state and per-resolver blocks
+  localparam logic [PADDR_W-1:0] REG_RES_PERIOD = 14'h0080;
+  localparam logic [PADDR_W-1:0] REG_RES_AMPL = 14'h0084;
+  localparam logic [PADDR_W-1:0] REG_RES_CMD = 14'h0088;
+  localparam logic [PADDR_W-1:0] REG_RES_PERIOD_ACTIVE = 14'h008C;
+  localparam logic [PADDR_W-1:0] REG_RES_STATE = 14'h0090;
+  localparam logic [PADDR_W-1:0] REG_RES_SET_BASE = 14'h00A0;
+  localparam logic [PADDR_W-1:0] REG_RES_SET_ACTIVE_BASE = 14'h00C0;
+  localparam logic [PADDR_W-1:0] REG_RES_BASE = 14'h0800;
+  localparam int RES_STRIDE = 'h40;
 
   // axis blocks
   localparam logic [PADDR_W-1:0] AXIS_BASE = 14'h1000;
@@ -184,6 +197,76 @@ package sid_pkg;
   localparam int PREP_CHUNK_W = 4;
   localparam int PREP_CHUNKS = 8;
 
+  // resolvers: pair p of a lending axis n (channels 2p and 2p + 1) is resolver 2n + p
+  localparam int PAIRS_PER_AXIS = 2;
+  localparam int NUM_RES = NUM_AXES * PAIRS_PER_AXIS;
+  localparam int RES_W = $clog2(NUM_RES);
+  localparam int MAX_LENDERS = 2;
+  localparam int RES_PERIOD_W = 17;
+  localparam int RES_PERIOD_MIN = 20000;
+  localparam int RES_PERIOD_MAX = 80000;
+  localparam int RES_PERIOD_RESET = 40000;
+  localparam int RES_DELAY_W = 16;
+  localparam int RES_AMPL_W = 16;
+  localparam int RES_AGE_W = 16;
+  localparam int RES_CFG_WORDS = 8;
+  localparam int RES_STATUS_WORDS = 7;
+  localparam int RES_STATUS_FIRST = 8;
+  localparam int RES_FAULT_WORD = 15;
+
+  // RES_SET fields
+  localparam int RES_SET_OSR_LSB = 0;
+  localparam int RES_SET_DELAY_LSB = 16;
+  localparam sid_word_t RES_SET_MASK = 32'hFFFF_01FF;
+  localparam sid_word_t RES_SET_RESET = 32'h0000_00FA;
+
+  // RES_CMD fields
+  localparam int RES_CMD_COMMIT = 0;
+
+  // RES_STATE fields
+  localparam int RES_STATE_ON_LSB = 0;
+  localparam int RES_STATE_VALID_LSB = 8;
+  localparam int RES_STATE_RUNNING = 16;
+
+  // per-resolver configuration words
+  localparam int RES_CFG_KP = 0;
+  localparam int RES_CFG_KI = 1;
+  localparam int RES_CFG_MAG = 2;
+  localparam int RES_CFG_DC = 3;
+  localparam int RES_CFG_TRACK = 4;
+  localparam int RES_CFG_ACQ = 5;
+  localparam int RES_CFG_SPEED = 6;
+  localparam int RES_DC_RAIL_CHECK = 16;
+
+  // per-resolver status words, index into the status part (block word - RES_STATUS_FIRST)
+  localparam int RES_ST_ANGLE = 0;
+  localparam int RES_ST_SPEED = 1;
+  localparam int RES_ST_PSI = 2;
+  localparam int RES_ST_MAG = 3;
+  localparam int RES_ST_ERROR = 4;
+  localparam int RES_ST_FLAGS = 5;
+  localparam int RES_ST_DC = 6;
+
+  // RES_FLAGS fields
+  localparam int RES_FLAG_ON = 0;
+  localparam int RES_FLAG_VALID = 1;
+  localparam int RES_FLAG_SETTLED = 2;
+  localparam int RES_FLAG_ACQUIRING = 3;
+  localparam int RES_FLAG_FAULT = 4;
+  localparam int RES_FLAG_NOW_LSB = 8;
+  localparam int RES_FLAG_UPDATES_LSB = 16;
+
+  // resolver fault bits, in RES_FAULT and RES_FLAGS
+  localparam int RES_FAULT_MAG_LOW = 0;
+  localparam int RES_FAULT_MAG_HIGH = 1;
+  localparam int RES_FAULT_RAIL = 2;
+  localparam int RES_FAULT_DC = 3;
+  localparam int RES_FAULT_TRACK = 4;
+  localparam int RES_FAULT_SPEED = 5;
+  localparam int RES_FAULT_ACQ = 6;
+  localparam int RES_FAULT_CHANNEL = 7;
+  localparam int RES_FAULT_W = 8;
+
   // sample-event tag of sine and cosine requests
   localparam int EVENT_TAG_W = 2;
 
@@ -197,7 +280,9 @@ package sid_pkg;
   // GLB_IRQ bits
   localparam int GLB_IRQ_CAP_TRIGGERED = 0;
   localparam int GLB_IRQ_PARKED = 1;
-  localparam int GLB_IRQ_W = 2;
+  localparam int GLB_IRQ_RES_FAULT = 2;
+  localparam int GLB_IRQ_RES_VALID = 3;
+  localparam int GLB_IRQ_W = 4;
 
   // AX_CTRL fields
   localparam int AX_CTRL_ENABLE = 0;
@@ -205,6 +290,10 @@ package sid_pkg;
   localparam int AX_CTRL_SAFE = 8;
   localparam int AX_CTRL_ANGLE_SRC = 9;
   localparam int AX_CTRL_CAPTURE = 10;
+  localparam int AX_CTRL_LEND = 11;
+  localparam int AX_CTRL_RES_SOURCE = 12;
+  localparam int AX_CTRL_LENDER_LSB = 13;
+  localparam int AX_CTRL_PAIR = 15;
 
   // AX_CMD fields
   localparam int AX_CMD_COMMIT = 0;
@@ -339,6 +428,18 @@ package sid_pkg;
       PRM_HYST_BAND: return 32'hFFFF_FFFF;
       PRM_HYST_DWELL: return 32'h0000_FFFF;
       PRM_HYST_RATE: return 32'h00FF_FFFF;
+      default: return 32'h0000_0000;
+    endcase
+  endfunction
+
+  function automatic sid_word_t res_cfg_mask(input int word);
+    unique case (word)
+      RES_CFG_KP, RES_CFG_KI: return 32'h001F_FFFF;
+      RES_CFG_MAG: return 32'hFFFF_FFFF;
+      RES_CFG_DC: return 32'h0001_FFFF;
+      RES_CFG_TRACK: return 32'h00FF_FFFF;
+      RES_CFG_ACQ: return 32'h0000_FFFF;
+      RES_CFG_SPEED: return 32'hFFFF_FFFF;
       default: return 32'h0000_0000;
     endcase
   endfunction

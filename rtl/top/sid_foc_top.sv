@@ -32,7 +32,11 @@ module sid_foc_top
     input logic [NUM_LEGS*NUM_AXES-1:0] drv_fault_ni,
     output logic [NUM_GATES-1:0] gate_o,
 
-    output logic [NUM_IRQ-1:0] irq_o
+    output logic [NUM_IRQ-1:0] irq_o,
+
+    // resolver excitation
+    output logic res_exc_o,
+    output logic res_exc_en_o
 );
 
   sid_cfg_if cfg ();
@@ -52,10 +56,13 @@ module sid_foc_top
   sid_record_if rec ();
   sid_pm_if pm ();
   sid_cap_bus_if cap_bus ();
+  sid_res_if res ();
 
   logic clk_dp;
   logic clk_cordic;
   logic [NUM_AXES-1:0] clk_axis;
+  logic [NUM_AXES-1:0] clk_filter;
+  logic clk_res;
   logic clk_cap;
 
   // host
@@ -89,6 +96,8 @@ module sid_foc_top
       .clk_dp_o(clk_dp),
       .clk_cordic_o(clk_cordic),
       .clk_axis_o(clk_axis),
+      .clk_filter_o(clk_filter),
+      .clk_res_o(clk_res),
       .clk_cap_o(clk_cap)
   );
 
@@ -96,7 +105,7 @@ module sid_foc_top
   sid_sdm_bank u_sdm (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .clk_axis_i(clk_axis),
+      .clk_filter_i(clk_filter),
       .sd_clk_o(sd_clk_o),
       .sd_clk_ret_i(sd_clk_ret_i),
       .sd_data_i(sd_data_i),
@@ -105,7 +114,19 @@ module sid_foc_top
       .events(events),
       .sample(sample),
       .comp(comp),
-      .fault(fault)
+      .fault(fault),
+      .res(res)
+  );
+
+  // resolver excitation, demodulation and tracking
+  sid_rdc u_rdc (
+      .clk_i(clk_res),
+      .rst_ni(rst_ni),
+      .res_exc_o(res_exc_o),
+      .res_exc_en_o(res_exc_en_o),
+      .cfg(cfg),
+      .pm(pm),
+      .res(res)
   );
 
   // angle and speed
@@ -119,7 +140,8 @@ module sid_foc_top
       .cfg(cfg),
       .events(events),
       .angle(angle),
-      .fault(fault)
+      .fault(fault),
+      .res(res)
   );
 
   sid_cordic u_cordic (
