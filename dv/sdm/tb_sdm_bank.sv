@@ -11,7 +11,7 @@ module tb_sdm_bank;
   logic rst_ni;
   always #1.25 clk_i = ~clk_i;
 
-  logic [NUM_AXES-1:0] clk_axis;
+  logic [NUM_AXES-1:0] clk_filter;
   logic [NUM_CH-1:0] sd_clk_o;
   logic [NUM_CH-1:0] sd_data_i;
   logic [NUM_CH-1:0] bfm_return;
@@ -23,6 +23,7 @@ module tb_sdm_bank;
   bit return_on[NUM_CH];
   real return_delay[NUM_CH];
   logic [NUM_AXES-1:0] park_mask = '0;
+  logic [NUM_AXES-1:0] filter_off = '0;
   string record_folder;
   bit record_go = 1'b0;
   bit record_stop = 1'b0;
@@ -33,21 +34,22 @@ module tb_sdm_bank;
   sid_sample_if sample_if ();
   sid_comp_if comp_if ();
   sid_fault_if fault_if ();
+  sid_res_if res_if ();
 
-  // axis clock gates, enables high in reset
+  // filter domain clock gates, enables high in reset
   for (genvar a = 0; a < NUM_AXES; a++) begin : gen_gate
     sid_clock_gate u_gate (
         .clk_i(clk_i),
-        .en_i(pm_if.en_axis[a]),
+        .en_i(pm_if.en_filter[a]),
         .test_en_i(1'b0),
-        .clk_o(clk_axis[a])
+        .clk_o(clk_filter[a])
     );
   end
 
   sid_sdm_bank u_dut (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .clk_axis_i(clk_axis),
+      .clk_filter_i(clk_filter),
       .sd_clk_o(sd_clk_o),
       .sd_clk_ret_i(sd_clk_ret_i),
       .sd_data_i(sd_data_i),
@@ -56,7 +58,8 @@ module tb_sdm_bank;
       .events(event_if),
       .sample(sample_if),
       .comp(comp_if),
-      .fault(fault_if)
+      .fault(fault_if),
+      .res(res_if)
   );
 
   // modulators
@@ -101,16 +104,21 @@ module tb_sdm_bank;
       .events(event_if),
       .sample(sample_if),
       .comp(comp_if),
-      .fault(fault_if)
+      .fault(fault_if),
+      .res(res_if)
   );
 
-  // power manager stand-in, park per axis from park_mask
+  // power manager stand-in: park per axis from park_mask, which a lending axis ignores, and a
+  // lender's filter domain gated by filter_off
   initial begin
-    pm_if.en_axis = '1;
-    pm_if.parked  = 1'b0;
+    pm_if.en_filter = '1;
+    pm_if.parked = 1'b0;
     forever begin
+      logic [NUM_AXES-1:0] lent;
       @(posedge clk_i);
-      pm_if.en_axis <= !rst_ni ? '1 : cfg_if.axis_enable & ~park_mask;
+      for (int a = 0; a < NUM_AXES; a++)
+      lent[a] = cfg_if.lend[a] && cfg_if.ch_enable[a] != '0 && !filter_off[a];
+      pm_if.en_filter <= !rst_ni ? '1 : (cfg_if.axis_enable & ~park_mask) | lent;
     end
   end
 
@@ -143,6 +151,35 @@ module tb_sdm_bank;
     end
   end
 
+  // decimation marks: periodic per resolver, plus single pulses from tasks
+  int mark_period[NUM_RES];
+  int mark_count[NUM_RES];
+  logic [NUM_RES-1:0] mark_once;
+  initial begin
+    res_if.mark = '0;
+    mark_once   = '0;
+    for (int r = 0; r < NUM_RES; r++) begin
+      mark_period[r] = 0;
+      mark_count[r]  = 0;
+    end
+    forever begin
+      logic [NUM_RES-1:0] pulse;
+      @(posedge clk_i);
+      pulse = mark_once;
+      for (int r = 0; r < NUM_RES; r++) begin
+        if (mark_period[r] > 0) begin
+          mark_count[r]++;
+          if (mark_count[r] >= mark_period[r]) begin
+            mark_count[r] = 0;
+            pulse[r] = 1'b1;
+          end
+        end
+      end
+      mark_once = '0;
+      res_if.mark <= pulse;
+    end
+  end
+
   // cycle counter and watchdog
   longint cycle = 0;
   longint watchdog_cycles = 400000;
@@ -163,17 +200,29 @@ module tb_sdm_bank;
     $display("%0t cycle %0d: check failed: %s", $time, cycle, text);
   endtask
 
-  // last valid of each kind, and no valid in the cycle after a stopped cycle
+  // last valid of each kind, no valid in the cycle after a stopped cycle, and no sample valid
+  // of a lending axis
   longint sample_valid_cycle[NUM_AXES] = '{default: -1};
   longint comp_valid_cycle[NUM_AXES] = '{default: -1};
+  longint res_valid_cycle[NUM_RES] = '{default: -1};
   logic [NUM_AXES-1:0] stopped_before = '1;
   always @(negedge clk_i) begin
     for (int a = 0; a < NUM_AXES; a++) begin
+      bit pair_valid;
+      pair_valid = res_if.valid[2*a] === 1'b1 || res_if.valid[2*a+1] === 1'b1;
       if (sample_if.valid[a] === 1'b1) sample_valid_cycle[a] = cycle;
       if (comp_if.valid[a] === 1'b1) comp_valid_cycle[a] = cycle;
-      if (stopped_before[a] && (sample_if.valid[a] === 1'b1 || comp_if.valid[a] === 1'b1))
+      for (int p = 0; p < PAIRS_PER_AXIS; p++)
+      if (res_if.valid[2*a+p] === 1'b1) res_valid_cycle[2*a+p] = cycle;
+      if (stopped_before[a] && (sample_if.valid[a] === 1'b1 || comp_if.valid[a] === 1'b1 ||
+                                pair_valid))
         fail($sformatf("axis %0d: valid in the cycle after a stop", a));
-      stopped_before[a] = !(cfg_if.axis_enable[a] === 1'b1 && pm_if.en_axis[a] === 1'b1);
+      if (cfg_if.lend[a] === 1'b1 && sample_if.valid[a] !== 1'b0)
+        fail($sformatf("axis %0d: sample.valid %b while lending", a, sample_if.valid[a]));
+      if (cfg_if.lend[a] !== 1'b1 && pair_valid)
+        fail($sformatf("axis %0d: res.valid of a pair that is not lent", a));
+      stopped_before[a] = !((cfg_if.axis_enable[a] === 1'b1 || cfg_if.lend[a] === 1'b1) &&
+                            pm_if.en_filter[a] === 1'b1);
     end
   end
 
@@ -211,6 +260,29 @@ module tb_sdm_bank;
   task automatic set_div(input int value);
     @(posedge clk_i);
     cfg_if.sdm_div <= value[DIV_W-1:0];
+  endtask
+
+  task automatic set_lend(input int axis, input bit on);
+    @(posedge clk_i);
+    cfg_if.lend[axis] <= on;
+  endtask
+
+  // RES_SET of resolver r: OSR and a phase delay the bank does not read
+  task automatic set_res_osr(input int r, input int osr);
+    @(posedge clk_i);
+    cfg_if.res_set[r] <= {16'(r * 100 + 7), 7'h0, osr[8:0]};
+  endtask
+
+  task automatic set_marks(input int r, input int period, input int phase);
+    @(posedge clk_i);
+    mark_period[r] = period;
+    mark_count[r]  = phase;
+  endtask
+
+  task automatic wait_res_valids(input int r, input int count);
+    repeat (count) begin
+      do @(posedge clk_i); while (res_if.valid[r] !== 1'b1);
+    end
   endtask
 
   task automatic set_axis(input int axis, input bit on);
@@ -335,6 +407,17 @@ module tb_sdm_bank;
           u_model.lock_loss_count[a],
           u_model.comp_valid_count[a]
       );
+    for (int r = 0; r < NUM_RES; r++)
+      if (u_model.res_valid_count[r] != 0 || u_model.res_fault_cycles[r] != 0)
+        $display(
+            "resolver %0d: %0d valids, %0d settled, %0d with a rail, %0d losses, %0d fault cycles",
+            r,
+            u_model.res_valid_count[r],
+            u_model.res_settled_count[r],
+            u_model.res_rail_count[r],
+            u_model.res_loss_count[r],
+            u_model.res_fault_cycles[r]
+        );
     if (total != 0) begin
       $display("TEST FAILED %s", test_name);
       $error("%0d errors", total);
@@ -349,6 +432,8 @@ module tb_sdm_bank;
     cfg_if.sdm_div = 6'd20;
     cfg_if.axis_enable = '0;
     cfg_if.park_request = 1'b0;
+    cfg_if.lend = '0;
+    for (int r = 0; r < NUM_RES; r++) cfg_if.res_set[r] = RES_SET_RESET;
     for (int a = 0; a < NUM_AXES; a++) begin
       cfg_if.ch_enable[a] = '0;
       cfg_if.cfg[a] = '0;

@@ -14,11 +14,14 @@ module tb_sdm_model
     sid_event_if events,
     sid_sample_if sample,
     sid_comp_if comp,
-    sid_fault_if fault
+    sid_fault_if fault,
+    sid_res_if res
 );
   timeunit 1ns; timeprecision 1ps;
 
   localparam int CH = CH_PER_AXIS;
+  localparam int PAIRS = PAIRS_PER_AXIS;
+  localparam int GROUPS = NUM_AXES * PAIRS;
   localparam int DATA_BITS = 25;
   localparam int COMP_BITS = 16;
   localparam longint DATA_MASK = (64'd1 << DATA_BITS) - 1;
@@ -46,9 +49,16 @@ module tb_sdm_model
     ERR_ST_SETTING,
     ERR_ST_DATA,
     ERR_ST_COMP,
-    ERR_ST_RESERVED
+    ERR_ST_RESERVED,
+    ERR_ST_PAIR,
+    ERR_RES_TICK,
+    ERR_RES_VALID,
+    ERR_RES_DATA,
+    ERR_RES_SETTLED,
+    ERR_RES_RAIL,
+    ERR_RES_FAULT
   } err_kind_e;
-  localparam int NUM_KINDS = ERR_ST_RESERVED + 1;
+  localparam int NUM_KINDS = ERR_RES_FAULT + 1;
 
 
   // run control, set by the testbench
@@ -77,6 +87,11 @@ module tb_sdm_model
   int lfilter_comp_checked = 0;
   int comp_valid_count[NUM_AXES];
   int lock_loss_count[NUM_AXES];
+  int res_valid_count[GROUPS];
+  int res_settled_count[GROUPS];
+  int res_rail_count[GROUPS];
+  int res_loss_count[GROUPS];
+  int res_fault_cycles[GROUPS];
   // outputs dropped by a stop in the cycle before their valid
   int dropped_sample_last[NUM_AXES];
   int dropped_comp_last[NUM_AXES];
@@ -98,17 +113,18 @@ module tb_sdm_model
   bit cap_bit[NUM_CH];
   longint cap_idx[NUM_CH];
 
-  // axis decimation state
+  // decimation state: group 2a decimates axis a, or pair 0 of it when it lends, and group
+  // 2a + 1 decimates pair 1 of a lending axis
   bit started[NUM_AXES];
-  bit pending[NUM_AXES];
-  bit first_forced[NUM_AXES];
-  int dec_q[NUM_AXES];
-  int osr_r[NUM_AXES];
   longint strobe_num[NUM_AXES];
-  longint dec_hist[NUM_AXES][3];
-  int loss_run[NUM_AXES];
-  int losses[NUM_AXES];
-  bit locked[NUM_AXES];
+  bit pending[GROUPS];
+  bit first_forced[GROUPS];
+  int dec_q[GROUPS];
+  int osr_r[GROUPS];
+  longint dec_hist[GROUPS][3];
+  int loss_run[GROUPS];
+  int losses[GROUPS];
+  bit locked[GROUPS];
 
   // comparator axis state
   int cmp_q[NUM_AXES];
@@ -139,10 +155,11 @@ module tb_sdm_model
   bit ret_s2[NUM_AXES];
   bit ret_s3[NUM_AXES];
 
-  // pending outputs, at most one per axis in flight because strobes are 16 cycles apart
-  longint sample_due[NUM_AXES];
+  // pending outputs, at most one per group in flight because strobes are 16 cycles apart
+  longint sample_due[GROUPS];
   longint sample_out_data[NUM_AXES][CH];
   bit sample_out_settled[NUM_AXES][CH];
+  bit sample_out_rail[NUM_AXES][CH];
   int sample_request[NUM_AXES][CH];
   int comp_request[NUM_AXES][CH];
   int sample_out_request[NUM_AXES][CH];
@@ -166,8 +183,11 @@ module tb_sdm_model
   bit p_neg[NUM_AXES][NUM_LEGS];
   bit p_stuck[NUM_CH];
   bit p_clk_missing[NUM_AXES];
-  bit p_lock_fault[NUM_AXES];
+  bit p_lock_fault[GROUPS];
   bit p_lock_event[NUM_AXES];
+  bit p_lent[NUM_AXES];
+  bit p_rvalid[GROUPS];
+  bit p_rail[NUM_AXES][CH];
   bit p_active[NUM_CH];
 
   // data and value read zero from a channel's start, and value from a comparator restart,
@@ -204,6 +224,29 @@ module tb_sdm_model
     int value;
     value = int'(cfg.cfg[channel/CH][1][(channel%CH)*8+:6]);
     return value > divider - 1 ? divider - 1 : value;
+  endfunction
+
+  function automatic bit lending(input int axis);
+    return cfg.lend[axis] === 1'b1;
+  endfunction
+
+  function automatic bit runs(input int axis);
+    return (cfg.axis_enable[axis] === 1'b1 || cfg.lend[axis] === 1'b1) && pm.en_filter[axis] === 1'b1;
+  endfunction
+
+  function automatic int group_of(input int axis, input int channel);
+    return 2 * axis + (lending(axis) && channel >= CH / PAIRS ? 1 : 0);
+  endfunction
+
+  function automatic int field_group_osr(input int group);
+    int axis = group / PAIRS;
+    return lending(axis) ? clamp(int'(cfg.res_set[group][8:0]), OSR_MIN, OSR_MAX) : field_osr(axis);
+  endfunction
+
+  function automatic bit group_event(input int group);
+    int axis = group / PAIRS;
+    if (lending(axis)) return res.mark[group] === 1'b1;
+    return group % PAIRS == 0 && events.sample_event[axis] === 1'b1;
   endfunction
 
   function automatic longint sext(input longint value, input int bits);
@@ -284,27 +327,31 @@ module tb_sdm_model
       ready_held[i] = 1;
     end
     p_reset = 1;
+    for (int g = 0; g < GROUPS; g++) begin
+      pending[g] = 0;
+      first_forced[g] = 0;
+      dec_q[g] = 0;
+      osr_r[g] = OSR_MIN;
+      for (int j = 0; j < 3; j++) dec_hist[g][j] = -(64'd1 << 40);
+      loss_run[g] = 0;
+      losses[g] = 0;
+      locked[g] = 0;
+      sample_due[g] = -1;
+      p_lock_fault[g] = 0;
+      p_rvalid[g] = 0;
+    end
     for (int a = 0; a < NUM_AXES; a++) begin
       started[a] = 0;
-      pending[a] = 0;
-      first_forced[a] = 0;
-      dec_q[a] = 0;
-      osr_r[a] = OSR_MIN;
       strobe_num[a] = 0;
-      for (int j = 0; j < 3; j++) dec_hist[a][j] = -(64'd1 << 40);
-      loss_run[a] = 0;
-      losses[a] = 0;
-      locked[a] = 0;
+      p_lent[a] = 0;
       cmp_q[a] = 0;
       cmp_order[a] = 1;
       cmp_osr[a] = COMP_OSR_MIN;
       miss_m[a] = 0;
-      sample_due[a] = -1;
       comp_due[a] = -1;
       p_svalid[a] = 0;
       p_cvalid[a] = 0;
       p_clk_missing[a] = 0;
-      p_lock_fault[a] = 0;
       p_lock_event[a] = 0;
       comp_shown[a] = 0;
       for (int c = 0; c < CH; c++) begin
@@ -312,6 +359,7 @@ module tb_sdm_model
         comp_request[a][c] = -1;
         p_sdata[a][c] = 0;
         p_settled[a][c] = 0;
+        p_rail[a][c] = 0;
         p_cvalue[a][c] = 0;
         p_over[a][c] = 0;
         p_under[a][c] = 0;
@@ -401,24 +449,34 @@ module tb_sdm_model
       if (comp.valid[a] !== p_cvalid[a])
         report(ERR_COMP_VALID, $sformatf(
                "comp.valid[%0d] is %b, expected %b", a, comp.valid[a], p_cvalid[a]));
-      if (fault.clk_missing[a] !== p_clk_missing[a])
-        report(
-            ERR_FAULT, $sformatf(
-            "fault.clk_missing[%0d] is %b, expected %b", a, fault.clk_missing[a], p_clk_missing[a]
-            ));
-      if (fault.lock_fault[a] !== p_lock_fault[a])
+      // the detectors of a lending axis report to its resolvers only
+      if (fault.clk_missing[a] !== (p_clk_missing[a] && !p_lent[a]))
         report(ERR_FAULT, $sformatf(
-               "fault.lock_fault[%0d] is %b, expected %b", a, fault.lock_fault[a], p_lock_fault[a]
+               "fault.clk_missing[%0d] is %b, expected %b (lent %b)",
+               a,
+               fault.clk_missing[a],
+               p_clk_missing[a],
+               p_lent[a]
                ));
-      if (fault.stuck[a] !== (p_stuck[a*CH] | p_stuck[a*CH+1] | p_stuck[a*CH+2] | p_stuck[a*CH+3]))
+      if (fault.lock_fault[a] !== (p_lock_fault[2*a] && !p_lent[a]))
         report(ERR_FAULT, $sformatf(
-               "fault.stuck[%0d] is %b, expected stuck flags %b%b%b%b",
+               "fault.lock_fault[%0d] is %b, expected %b (lent %b)",
+               a,
+               fault.lock_fault[a],
+               p_lock_fault[2*a],
+               p_lent[a]
+               ));
+      if (fault.stuck[a] !== ((p_stuck[a*CH] | p_stuck[a*CH+1] | p_stuck[a*CH+2] | p_stuck[a*CH+3])
+                              && !p_lent[a]))
+        report(ERR_FAULT, $sformatf(
+               "fault.stuck[%0d] is %b, expected stuck flags %b%b%b%b (lent %b)",
                a,
                fault.stuck[a],
                p_stuck[a*CH+3],
                p_stuck[a*CH+2],
                p_stuck[a*CH+1],
-               p_stuck[a*CH]
+               p_stuck[a*CH],
+               p_lent[a]
                ));
       if (cfg.evt_lock_lost[a] !== p_lock_event[a])
         report(ERR_LOCK_EVENT, $sformatf(
@@ -427,7 +485,7 @@ module tb_sdm_model
         bit active_now;
         longint data_now;
         longint value_now;
-        active_now = cfg.axis_enable[a] && cfg.ch_enable[a][c] && pm.en_axis[a] && gate_g[a*CH+c];
+        active_now = runs(a) && cfg.ch_enable[a][c] && gate_g[a*CH+c];
         data_now   = active_now && data_defined[a*CH+c] ? p_sdata[a][c] : 0;
         value_now  = active_now && value_defined[a*CH+c] ? p_cvalue[a][c] : 0;
         if ((sext(
@@ -521,16 +579,18 @@ module tb_sdm_model
         for (int c = 0; c < CH; c++) begin
           if (p_settled[a][c]) settled_count[a]++;
           else if (p_active[a*CH+c]) unsettled_count[a]++;
-          if (sample_request[a][c] >= 0 && cfg.axis_enable[a] && cfg.ch_enable[a][c] &&
-              pm.en_axis[a] && gate_g[a*CH+c] && data_defined[a*CH+c])
+          if (sample_request[a][c] >= 0 && runs(
+                  a
+              ) && cfg.ch_enable[a][c] && gate_g[a*CH+c] && data_defined[a*CH+c])
             request_design[sample_request[a][c]] = sext(longint'(sample.data[a][c]), DATA_BITS);
         end
       end
       if (comp.valid[a] === 1'b1 && p_cvalid[a]) comp_valid_count[a]++;
       if (comp_shown[a]) begin
         for (int c = 0; c < CH; c++) begin
-          if (comp_request[a][c] >= 0 && cfg.axis_enable[a] && cfg.ch_enable[a][c] &&
-              pm.en_axis[a] && gate_g[a*CH+c] && value_defined[a*CH+c])
+          if (comp_request[a][c] >= 0 && runs(
+                  a
+              ) && cfg.ch_enable[a][c] && gate_g[a*CH+c] && value_defined[a*CH+c])
             request_design[comp_request[a][c]] = sext(longint'(comp.value[a][c]), COMP_BITS);
         end
       end
@@ -557,17 +617,104 @@ module tb_sdm_model
     end
   endtask
 
+  // resolver interface of the pairs, every cycle
+  task automatic compare_res();
+    if (res.tick !== (div_k == 0) || res.div !== DIV_W'(div_d))
+      report(ERR_RES_TICK, $sformatf(
+             "res.tick %b, res.div %0d, expected K %0d of D %0d", res.tick, res.div, div_k, div_d));
+    for (int g = 0; g < GROUPS; g++) begin
+      int a = g / PAIRS;
+      int sine = (g % PAIRS) * 2;
+      bit active_now[2];
+      longint expected[2];
+      longint seen[2];
+      bit rail_now[2];
+      bit fault_now;
+      for (int k = 0; k < 2; k++) begin
+        int c = sine + k;
+        active_now[k] = runs(a) && cfg.ch_enable[a][c] && gate_g[a*CH+c];
+        expected[k]   = active_now[k] && data_defined[a*CH+c] ? p_sdata[a][c] : 0;
+        rail_now[k]   = active_now[k] && data_defined[a*CH+c] && p_rail[a][c];
+      end
+      seen[0] = sext(longint'(res.data_sin[g]), DATA_BITS);
+      seen[1] = sext(longint'(res.data_cos[g]), DATA_BITS);
+      fault_now = p_lent[a] && (p_stuck[a*CH+sine] || p_stuck[a*CH+sine+1] || p_clk_missing[a] ||
+          p_lock_fault[g]);
+      if (res.valid[g] !== p_rvalid[g])
+        report(ERR_RES_VALID, $sformatf(
+               "res.valid[%0d] is %b, expected %b", g, res.valid[g], p_rvalid[g]));
+      if ($isunknown(
+              res.data_sin[g]
+          ) || $isunknown(
+              res.data_cos[g]
+          ) || seen[0] != expected[0] || seen[1] != expected[1])
+        report(ERR_RES_DATA, $sformatf(
+               "res data [%0d] are %0d %0d, expected %0d %0d",
+               g,
+               seen[0],
+               seen[1],
+               expected[0],
+               expected[1]
+               ));
+      if (res.settled[g] !== (p_settled[a][sine] && p_settled[a][sine+1]))
+        report(ERR_RES_SETTLED, $sformatf(
+               "res.settled[%0d] is %b, expected %b%b",
+               g,
+               res.settled[g],
+               p_settled[a][sine+1],
+               p_settled[a][sine]
+               ));
+      if (res.rail[g] !== {rail_now[1], rail_now[0]})
+        report(ERR_RES_RAIL, $sformatf(
+               "res.rail[%0d] is %b, expected %b%b", g, res.rail[g], rail_now[1], rail_now[0]));
+      if (res.channel_fault[g] !== fault_now)
+        report(ERR_RES_FAULT, $sformatf(
+               "res.channel_fault[%0d] is %b, expected %b (lent %b, stuck %b%b, clock %b, lock %b)",
+               g,
+               res.channel_fault[g],
+               fault_now,
+               p_lent[a],
+               p_stuck[a*CH+sine+1],
+               p_stuck[a*CH+sine],
+               p_clk_missing[a],
+               p_lock_fault[g]
+               ));
+      if (fault_now) res_fault_cycles[g]++;
+      if (res.valid[g] === 1'b1 && p_rvalid[g]) begin
+        res_valid_count[g]++;
+        if (res.settled[g] === 1'b1) res_settled_count[g]++;
+        if (res.rail[g] !== 2'b00) res_rail_count[g]++;
+        if (trace)
+          $display(
+              "cycle %0d: resolver %0d valid, settled %b, rail %b, data %0d %0d",
+              cycle,
+              g,
+              res.settled[g],
+              res.rail[g],
+              seen[0],
+              seen[1]
+          );
+        for (int k = 0; k < 2; k++) begin
+          int c = sine + k;
+          if (sample_request[a][c] >= 0 && active_now[k] && data_defined[a*CH+c])
+            request_design[sample_request[a][c]] = seen[k];
+        end
+      end
+    end
+  endtask
+
   // status words, every cycle
   task automatic compare_status(input int a);
     sid_word_t state;
     sid_word_t setting;
     sid_word_t expected_setting;
+    sid_word_t expected_pair;
     bit running_now;
     state = cfg.sdm_status[a][0];
     setting = cfg.sdm_status[a][1];
 
     // every bit is zero from the cycle after the first reset edge
-    running_now = (rst_ni || !p_reset) && cfg.axis_enable[a] && pm.en_axis[a];
+    running_now = (rst_ni || !p_reset) && runs(a);
     for (int w = 0; w < ST_SDM_WORDS; w++) begin
       if ($isunknown(cfg.sdm_status[a][w]))
         report(ERR_ST_RESERVED, $sformatf(
@@ -635,29 +782,44 @@ module tb_sdm_model
     if (state[16] !== running_now)
       report(ERR_ST_RUNNING, $sformatf(
              "axis %0d RUNNING is %b, expected %b", a, state[16], running_now));
-    if (state[17] !== locked[a])
-      report(ERR_ST_LOCKED, $sformatf("axis %0d LOCKED is %b, expected %b", a, state[17], locked[a]
-             ));
-    if (state[18] !== p_lock_fault[a] || state[19] !== p_clk_missing[a])
+    if (state[17] !== locked[2*a])
+      report(ERR_ST_LOCKED, $sformatf(
+             "axis %0d LOCKED is %b, expected %b", a, state[17], locked[2*a]));
+    if (state[18] !== p_lock_fault[2*a] || state[19] !== p_clk_missing[a])
       report(ERR_ST_FAULT, $sformatf(
              "axis %0d LOCK_FAULT, CLK_MISSING are %b%b, expected %b%b",
              a,
              state[18],
              state[19],
-             p_lock_fault[a],
+             p_lock_fault[2*a],
              p_clk_missing[a]
              ));
-    if (state[31:24] !== 8'(loss_run[a]) || cfg.sdm_status[a][2] !== 32'(losses[a]))
+    if (state[31:24] !== 8'(loss_run[2*a]) || cfg.sdm_status[a][2] !== {lending(
+            a
+        ) ? 16'(losses[2*a+1]) : 16'h0, 16'(losses[2*a])})
       report(ERR_ST_LOSS, $sformatf(
-             "axis %0d LOSS_RUN %0d, LOSSES %0d, expected %0d, %0d",
+             "axis %0d LOSS_RUN %0d, SDM_LOSSES %h, expected %0d, %0d and %0d",
              a,
              state[31:24],
              cfg.sdm_status[a][2],
-             loss_run[a],
-             losses[a]
+             loss_run[2*a],
+             losses[2*a],
+             lending(
+                 a
+             ) ? losses[2*a+1] : 0
              ));
+    expected_pair = '0;
+    if (lending(a)) begin
+      expected_pair[8:0] = osr_r[2*a+1][8:0];
+      expected_pair[17] = locked[2*a+1];
+      expected_pair[18] = p_lock_fault[2*a+1];
+      expected_pair[31:24] = 8'(loss_run[2*a+1]);
+    end
+    if (cfg.sdm_status[a][3] !== expected_pair)
+      report(ERR_ST_PAIR, $sformatf(
+             "axis %0d SDM_PAIR is %h, expected %h", a, cfg.sdm_status[a][3], expected_pair));
     expected_setting = '0;
-    expected_setting[8:0] = osr_r[a][8:0];
+    expected_setting[8:0] = osr_r[2*a][8:0];
     expected_setting[13:12] = cmp_order[a][1:0];
     expected_setting[21:16] = cmp_osr[a][5:0];
     expected_setting[29:24] = div_d[5:0];
@@ -667,14 +829,13 @@ module tb_sdm_model
              a,
              setting,
              expected_setting,
-             osr_r[a],
+             osr_r[2*a],
              cmp_order[a],
              cmp_osr[a],
              div_d
              ));
-    if (state[23:20] !== '0 || cfg.sdm_status[a][3] !== '0)
-      report(ERR_ST_RESERVED, $sformatf(
-             "axis %0d reserved status bits: state %h, word 3 %h", a, state, cfg.sdm_status[a][3]));
+    if (state[23:20] !== '0)
+      report(ERR_ST_RESERVED, $sformatf("axis %0d reserved status bits: state %h", a, state));
     for (int w = 12; w < 16; w++) begin
       if (cfg.sdm_status[a][w] !== '0)
         report(ERR_ST_RESERVED, $sformatf(
@@ -683,30 +844,29 @@ module tb_sdm_model
   endtask
 
   // one strobe of a running axis
-  task automatic axis_strobe(input int a, input bit event_now, input bit active[NUM_CH]);
-    bit forced;
-    bit boundary;
-    bit restart;
+  task automatic axis_strobe(input int a, input bit active[NUM_CH]);
     bit cmp_restart;
     bit cmp_decimate;
     bit clear_now[CH];
-    int new_osr;
     longint raw;
     longint value;
     longint sample_idx;
 
     if (!started[a]) begin
       started[a] = 1;
-      dec_q[a] = 0;
       cmp_q[a] = 0;
-      osr_r[a] = field_osr(a);
       cmp_order[a] = field_cmp_order(a);
       cmp_osr[a] = field_cmp_osr(a);
-      pending[a] = pending[a] | event_now;
-      first_forced[a] = 1;
-      losses[a] = 0;
       strobe_num[a] = 0;
-      for (int j = 0; j < 3; j++) dec_hist[a][j] = -(64'd1 << 40);
+      for (int g = 2 * a; g < 2 * a + PAIRS; g++) begin
+        if (g % PAIRS != 0 && !lending(a)) continue;
+        dec_q[g] = 0;
+        osr_r[g] = field_group_osr(g);
+        pending[g] = pending[g] | group_event(g);
+        first_forced[g] = 1;
+        losses[g] = 0;
+        for (int j = 0; j < 3; j++) dec_hist[g][j] = -(64'd1 << 40);
+      end
       for (int c = 0; c < CH; c++) begin
         int i = a * CH + c;
         clear_data(i);
@@ -810,81 +970,88 @@ module tb_sdm_model
       end
     end
 
-    // data decimation
-    dec_q[a]++;
-    boundary = dec_q[a] == osr_r[a];
-    forced   = pending[a] | event_now;
-    if (!(boundary || forced)) begin
-      for (int c = 0; c < CH; c++) cont[a*CH+c] = active[a*CH+c];
-      return;
-    end
-    dec_q[a] = 0;
-    pending[a] = 0;
-    restart = forced && !boundary;
-    for (int c = 0; c < CH; c++) begin
-      int i = a * CH + c;
-      bit regular;
-      longint clear_at;
-      raw = 0;
-      if (active[i] && !clear_now[c]) begin
-        longint stage;
-        longint previous;
-        stage = integ[i][2];
-        for (int j = 0; j < 3; j++) begin
-          previous = comb[i][j];
-          comb[i][j] = stage;
-          stage = (stage - previous) & DATA_MASK;
+    // data decimation of each group
+    for (int g = 2 * a; g < 2 * a + PAIRS; g++) begin
+      bit forced;
+      bit boundary;
+      bit restart;
+      int new_osr;
+      if (g % PAIRS != 0 && !lending(a)) continue;
+      dec_q[g]++;
+      boundary = dec_q[g] == osr_r[g];
+      forced   = pending[g] | group_event(g);
+      if (!(boundary || forced)) continue;
+      dec_q[g] = 0;
+      pending[g] = 0;
+      restart = forced && !boundary;
+      for (int c = 0; c < CH; c++) begin
+        int i = a * CH + c;
+        bit regular;
+        longint clear_at;
+        if (group_of(a, c) != g) continue;
+        raw = 0;
+        if (active[i] && !clear_now[c]) begin
+          longint stage;
+          longint previous;
+          stage = integ[i][2];
+          for (int j = 0; j < 3; j++) begin
+            previous = comb[i][j];
+            comb[i][j] = stage;
+            stage = (stage - previous) & DATA_MASK;
+          end
+          raw = stage;
         end
-        raw = stage;
+        value = sext(raw - power(osr_r[g], 3) / 2, DATA_BITS);
+        if (forced) begin
+          sample_out_data[a][c] = active[i] ? value : 0;
+          sample_out_settled[a][c] = active[i] && boundary && settle_f[i] >= 3 * osr_r[g];
+          sample_out_rail[a][c] = active[i] && (raw == 0 || raw == power(osr_r[g], 3));
+          sample_out_active[a][c] = active[i];
+          sample_out_request[a][c] = -1;
+
+          // lfilter applies when every comb point since the clear is a whole R back
+          regular = active[i] && !clear_now[c] && !gap[i] && first_idx[i] >= 0;
+          clear_at = clear_strobe_num[i];
+          for (int j = 1; j <= 3; j++) begin
+            longint ideal = strobe_num[a] - longint'(j) * longint'(osr_r[g]);
+            if (!(dec_hist[g][j-1] == ideal || (dec_hist[g][j-1] <= clear_at && ideal <= clear_at)))
+              regular = 0;
+          end
+          if (regular) begin
+            lfilter_request(1, i, cap_idx[i], 3, osr_r[g], first_idx[i], value,
+                            sample_out_request[a][c]);
+          end
+        end
       end
-      value = sext(raw - power(osr_r[a], 3) / 2, DATA_BITS);
+      dec_hist[g][2] = dec_hist[g][1];
+      dec_hist[g][1] = dec_hist[g][0];
+      dec_hist[g][0] = strobe_num[a];
+
       if (forced) begin
-        sample_out_data[a][c] = active[i] ? value : 0;
-        sample_out_settled[a][c] = active[i] && boundary && settle_f[i] >= 3 * osr_r[a];
-        sample_out_active[a][c] = active[i];
-        sample_out_request[a][c] = -1;
-
-        // lfilter applies when every comb point since the clear is a whole R back
-        regular = active[i] && !clear_now[c] && !gap[i] && first_idx[i] >= 0;
-        clear_at = clear_strobe_num[i];
-        for (int j = 1; j <= 3; j++) begin
-          longint ideal = strobe_num[a] - longint'(j) * longint'(osr_r[a]);
-          if (!(dec_hist[a][j-1] == ideal || (dec_hist[a][j-1] <= clear_at && ideal <= clear_at)))
-            regular = 0;
+        sample_due[g] = cycle + 7;
+        if (boundary) begin
+          loss_run[g] = 0;
+          locked[g]   = 1;
+        end else begin
+          locked[g] = 0;
+          if (!first_forced[g]) begin
+            p_lock_event[a] = 1;
+            if (lending(a)) res_loss_count[g]++;
+            else lock_loss_count[a]++;
+            if (loss_run[g] < 255) loss_run[g]++;
+            if (losses[g] < 65535) losses[g]++;
+          end
         end
-        if (regular) begin
-          lfilter_request(1, i, cap_idx[i], 3, osr_r[a], first_idx[i], value,
-                          sample_out_request[a][c]);
-        end
+        first_forced[g] = 0;
       end
-    end
-    dec_hist[a][2] = dec_hist[a][1];
-    dec_hist[a][1] = dec_hist[a][0];
-    dec_hist[a][0] = strobe_num[a];
 
-    if (forced) begin
-      sample_due[a] = cycle + 7;
-      if (boundary) begin
-        loss_run[a] = 0;
-        locked[a]   = 1;
-      end else begin
-        locked[a] = 0;
-        if (!first_forced[a]) begin
-          p_lock_event[a] = 1;
-          lock_loss_count[a]++;
-          if (loss_run[a] < 255) loss_run[a]++;
-          if (losses[a] < 65535) losses[a]++;
-        end
+      // settling restart and osr change
+      new_osr = field_group_osr(g);
+      if (restart || new_osr != osr_r[g]) begin
+        for (int c = 0; c < CH; c++) if (group_of(a, c) == g) settle_f[a*CH+c] = 0;
       end
-      first_forced[a] = 0;
+      osr_r[g] = new_osr;
     end
-
-    // settling restart and osr change
-    new_osr = field_osr(a);
-    if (restart || new_osr != osr_r[a]) begin
-      for (int c = 0; c < CH; c++) settle_f[a*CH+c] = 0;
-    end
-    osr_r[a] = new_osr;
     for (int c = 0; c < CH; c++) cont[a*CH+c] = active[a*CH+c];
   endtask
 
@@ -930,8 +1097,10 @@ module tb_sdm_model
 
     tick = div_k == 0;
     half = div_d / 2;
+    for (int g = 0; g < GROUPS; g++) p_rvalid[g] = 0;
     for (int a = 0; a < NUM_AXES; a++) begin
-      running[a] = cfg.axis_enable[a] && pm.en_axis[a];
+      running[a] = runs(a);
+      p_lent[a] = lending(a);
       any_active[a] = 0;
       p_lock_event[a] = 0;
       p_svalid[a] = 0;
@@ -940,7 +1109,7 @@ module tb_sdm_model
     end
     for (int i = 0; i < NUM_CH; i++) begin
       int a = i / CH;
-      enable_e[i] = cfg.axis_enable[a] && cfg.ch_enable[a][i%CH] && pm.en_axis[a];
+      enable_e[i] = runs(a) && cfg.ch_enable[a][i%CH];
       active[i]   = enable_e[i] && gate_g[i];
       if (active[i]) any_active[a] = 1;
     end
@@ -948,23 +1117,28 @@ module tb_sdm_model
     // strobes and events
     for (int a = 0; a < NUM_AXES; a++) begin
       cmp_restarted[a] = 0;
+      // the second group runs only while the axis lends
+      for (int g = 2 * a; g < 2 * a + PAIRS; g++) begin
+        if (!running[a] || (g % PAIRS != 0 && !lending(a))) begin
+          pending[g]  = 0;
+          loss_run[g] = 0;
+          locked[g]   = 0;
+          if (g % PAIRS == 0 && !lending(a) && sample_due[g] == cycle + 1) dropped_sample_last[a]++;
+          sample_due[g] = -1;
+        end
+      end
       if (!running[a]) begin
-        pending[a]  = 0;
-        started[a]  = 0;
-        loss_run[a] = 0;
-        locked[a]   = 0;
-        if (sample_due[a] == cycle + 1) dropped_sample_last[a]++;
+        started[a] = 0;
         if (comp_due[a] == cycle + 1) dropped_comp_last[a]++;
-        sample_due[a] = -1;
         comp_due[a] = -1;
       end else if (tick) begin
         int order_before = cmp_order[a];
         int osr_before = cmp_osr[a];
         bit was_started = started[a];
-        axis_strobe(a, events.sample_event[a], active);
+        axis_strobe(a, active);
         cmp_restarted[a] = was_started && (order_before != cmp_order[a] || osr_before != cmp_osr[a]);
       end else begin
-        pending[a] = pending[a] | events.sample_event[a];
+        for (int g = 2 * a; g < 2 * a + PAIRS; g++) pending[g] = pending[g] | group_event(g);
       end
     end
     for (int i = 0; i < NUM_CH; i++) if (!active[i]) cont[i] = 0;
@@ -996,27 +1170,43 @@ module tb_sdm_model
       if (seen || !any_active[a]) miss_m[a] = 0;
       else if (tick && miss_m[a] < 255) miss_m[a]++;
       p_clk_missing[a] = any_active[a] && limit != 0 && miss_m[a] > limit;
-      p_lock_fault[a]  = cfg.cfg[a][2][15:8] != 0 && loss_run[a] >= int'(cfg.cfg[a][2][15:8]);
+      for (int g = 2 * a; g < 2 * a + PAIRS; g++)
+      p_lock_fault[g] = cfg.cfg[a][2][15:8] != 0 && loss_run[g] >= int'(cfg.cfg[a][2][15:8]);
     end
 
     // sample and comparator outputs
     for (int a = 0; a < NUM_AXES; a++) begin
-      if (sample_due[a] == cycle + 1) begin
-        p_svalid[a] = 1;
+      for (int g = 2 * a; g < 2 * a + PAIRS; g++) begin
+        if (sample_due[g] != cycle + 1) continue;
+        if (lending(a)) p_rvalid[g] = 1;
+        else p_svalid[a] = 1;
         for (int c = 0; c < CH; c++) begin
+          if (group_of(a, c) != g) continue;
           p_settled[a][c] = sample_out_settled[a][c];
           sample_request[a][c] = sample_out_request[a][c];
           if (active[a*CH+c]) begin
             if (!sample_out_active[a][c]) zero_valid_data++;
             p_sdata[a][c] = sample_out_data[a][c];
+            p_rail[a][c] = sample_out_rail[a][c];
             data_defined[a*CH+c] = 1;
           end
         end
-        sample_due[a] = -1;
+        sample_due[g] = -1;
       end
       if (comp_due[a] == cycle + 1) begin
         comp_output(a, active);
         comp_due[a] = -1;
+      end
+      // the thresholds of a lent channel are unused
+      if (lending(a)) begin
+        for (int c = 0; c < CH; c++) begin
+          p_over[a][c]  = 0;
+          p_under[a][c] = 0;
+        end
+        for (int k = 0; k < NUM_LEGS; k++) begin
+          p_pos[a][k] = 0;
+          p_neg[a][k] = 0;
+        end
       end
       if (cmp_restarted[a]) begin
         for (int c = 0; c < CH; c++) begin
@@ -1090,6 +1280,7 @@ module tb_sdm_model
   always @(posedge clk_i) begin
     if (check_enable) begin
       compare_outputs();
+      compare_res();
       for (int a = 0; a < NUM_AXES; a++) compare_status(a);
     end
     step();
@@ -1123,6 +1314,13 @@ module tb_sdm_model
       ret_s1[a] = 0;
       ret_s2[a] = 0;
       ret_s3[a] = 0;
+    end
+    for (int g = 0; g < GROUPS; g++) begin
+      res_valid_count[g] = 0;
+      res_settled_count[g] = 0;
+      res_rail_count[g] = 0;
+      res_loss_count[g] = 0;
+      res_fault_cycles[g] = 0;
     end
     for (int i = 0; i < NUM_CH; i++) begin
       sync_bit1[i] = 0;

@@ -473,11 +473,15 @@ task automatic test_stop_in_flight();
     end
   end
   if (u_model.dropped_sample_last[2] < 2)
-    fail($sformatf("%0d stops in the last cycle of a sample decimation, at least 2 planned",
-                   u_model.dropped_sample_last[2]));
+    fail($sformatf(
+         "%0d stops in the last cycle of a sample decimation, at least 2 planned",
+         u_model.dropped_sample_last[2]
+         ));
   if (u_model.dropped_comp_last[2] < 2)
-    fail($sformatf("%0d stops in the last cycle of a comparator decimation, at least 2 planned",
-                   u_model.dropped_comp_last[2]));
+    fail($sformatf(
+         "%0d stops in the last cycle of a comparator decimation, at least 2 planned",
+         u_model.dropped_comp_last[2]
+         ));
   expect_no_loss(2);
   expect_no_loss(1);
 endtask
@@ -727,6 +731,500 @@ task automatic test_random_mix();
   end
 endtask
 
+// lending: axes in lenders give their pairs to resolvers, the others run as motor axes
+task automatic start_lending(input int div, input logic [NUM_AXES-1:0] lenders,
+                             input int osr[NUM_AXES], input int period[NUM_AXES],
+                             input int res_osr[NUM_RES], input int res_period[NUM_RES]);
+  set_div(div);
+  for (int a = 0; a < NUM_AXES; a++) begin
+    set_filter(a, osr[a], 2, 16);
+    set_delays(a, 6);
+    set_limits(a, 4, 3, 400);
+    write_cfg(a, 3, 2000);
+    for (int c = 0; c < CH; c++) set_threshold(a, c, 6000, -6000);
+  end
+  for (int r = 0; r < NUM_RES; r++) set_res_osr(r, res_osr[r]);
+  reset_bank(8);
+  for (int a = 0; a < NUM_AXES; a++) begin
+    set_channels(a, 4'hF);
+    if (lenders[a]) set_lend(a, 1'b1);
+    else set_axis(a, 1'b1);
+    set_events(a, period[a], (a * period[a]) / NUM_AXES);
+  end
+  for (int r = 0; r < NUM_RES; r++) begin
+    if (lenders[r/PAIRS_PER_AXIS] && res_period[r] > 0)
+      set_marks(r, res_period[r], (r * 337) % res_period[r]);
+  end
+endtask
+
+task automatic expect_res_settled(input int r, input int minimum);
+  if (u_model.res_settled_count[r] < minimum)
+    fail($sformatf(
+         "resolver %0d: %0d settled valids, at least %0d expected",
+         r,
+         u_model.res_settled_count[r],
+         minimum
+         ));
+  if (res_if.settled[r] !== 1'b1) fail($sformatf("resolver %0d unsettled at the end", r));
+endtask
+
+task automatic expect_res_no_loss(input int r);
+  if (u_model.res_loss_count[r] != 0)
+    fail($sformatf("resolver %0d: %0d lock losses, none expected", r, u_model.res_loss_count[r]));
+endtask
+
+// settled valids of one resolver from now on, as a pattern, oldest in bit 0
+task automatic res_pattern(input int r, input int count, output bit [31:0] pattern);
+  pattern = '0;
+  for (int k = 0; k < count; k++) begin
+    wait_res_valids(r, 1);
+    pattern[k] = res_if.settled[r] === 1'b1;
+  end
+endtask
+
+// two lenders beside two motor axes, each pair on its own OSR and mark interval, sample events
+// on the lenders as well; then a divider change with one OSR changed to keep the lock rule
+task automatic test_lend_lock();
+  int osr[NUM_AXES] = '{50, 50, 50, 50};
+  int period[NUM_AXES] = '{2000, 1000, 2000, 1000};
+  int res_osr[NUM_RES] = '{250, 250, 50, 200, 250, 250, 25, 125};
+  int res_period[NUM_RES] = '{0, 0, 20000, 20000, 0, 0, 10000, 10000};
+  int settled_before[NUM_RES];
+  watchdog_cycles = 1200000;
+  start_lending(20, 4'b1010, osr, period, res_osr, res_period);
+  wait_res_valids(3, 8);
+  for (int r = 2; r < NUM_RES; r++) begin
+    if (r == 4 || r == 5) continue;
+    expect_res_settled(r, 4);
+    expect_res_no_loss(r);
+  end
+  for (int a = 0; a < NUM_AXES; a += 2) begin
+    expect_settled(a, 40);
+    expect_no_loss(a);
+  end
+  if (u_model.valid_count[1] != 0 || u_model.valid_count[3] != 0)
+    fail("sample valids of a lending axis");
+
+  // divider 25: resolver 7 moves to OSR 100, the motor axes to an interval of 2500
+  for (int r = 0; r < NUM_RES; r++) settled_before[r] = u_model.res_settled_count[r];
+  set_div(25);
+  set_res_osr(7, 100);
+  set_events(0, 2500, 0);
+  set_events(2, 2500, 0);
+  wait_res_valids(3, 8);
+  for (int r = 2; r < NUM_RES; r++) begin
+    if (r == 4 || r == 5) continue;
+    if (u_model.res_loss_count[r] > (r == 7 ? 2 : 1))
+      fail($sformatf("resolver %0d: %0d losses for one divider change", r, u_model.res_loss_count[r]
+           ));
+    if (u_model.res_settled_count[r] < settled_before[r] + 3)
+      fail($sformatf("resolver %0d did not settle at divider 25", r));
+    if (res_if.settled[r] !== 1'b1) fail($sformatf("resolver %0d unsettled at the end", r));
+  end
+  if (cfg_if.sdm_status[3][3][8:0] != 9'd100) fail("SDM_PAIR of axis 3 does not show OSR 100");
+  if (cfg_if.sdm_status[1][1][8:0] != 9'd50) fail("SDM_SETTING of axis 1 does not show OSR 50");
+endtask
+
+// an OSR change of one pair: that pair reads unsettled for three decimations, the other pair of
+// the axis stays settled
+task automatic test_lend_osr();
+  int osr[NUM_AXES] = '{64, 64, 64, 64};
+  int period[NUM_AXES] = '{1280, 1280, 0, 1280};
+  int res_osr[NUM_RES] = '{250, 250, 250, 250, 50, 100, 250, 250};
+  int res_period[NUM_RES] = '{0, 0, 0, 0, 2000, 2000, 0, 0};
+  bit [31:0] pattern;
+  int last_unsettled;
+  int run;
+  start_lending(20, 4'b0100, osr, period, res_osr, res_period);
+  wait_res_valids(4, 8);
+  expect_res_settled(4, 4);
+  expect_res_settled(5, 4);
+
+  // the write lands just after a valid, so the boundary decimation half way takes the new OSR
+  wait_res_valids(4, 1);
+  set_res_osr(4, 100);
+  fork
+    res_pattern(4, 10, pattern);
+    begin
+      repeat (10) begin
+        wait_res_valids(5, 1);
+        if (res_if.settled[5] !== 1'b1) fail("resolver 5 unsettled by the OSR change of 4");
+      end
+    end
+  join
+  last_unsettled = -1;
+  for (int k = 0; k < 10; k++) if (!pattern[k]) last_unsettled = k;
+  run = 0;
+  for (int k = last_unsettled; k >= 0 && !pattern[k]; k--) run++;
+  if (run != 3 || last_unsettled > 6)
+    fail(
+        $sformatf(
+        "resolver 4 settled pattern %b after the OSR change, expected three unsettled", pattern[9:0]
+        ));
+  if (cfg_if.sdm_status[2][1][8:0] != 9'd100) fail("SDM_SETTING of axis 2 does not show OSR 100");
+  if (cfg_if.sdm_status[2][3][8:0] != 9'd100) fail("SDM_PAIR of axis 2 does not show OSR 100");
+  expect_settled(0, 20);
+endtask
+
+// marks off the lock rule on one pair: its lock losses, LOSS_RUN and lock fault, reported to its
+// resolver only
+task automatic test_lend_loss();
+  int osr[NUM_AXES] = '{64, 64, 64, 64};
+  int period[NUM_AXES] = '{0, 1280, 1280, 1280};
+  int res_osr[NUM_RES] = '{25, 25, 250, 250, 250, 250, 250, 250};
+  int res_period[NUM_RES] = '{2000, 2000, 0, 0, 0, 0, 0, 0};
+  bit fault_seen = 0;
+  bit event_seen = 0;
+  start_lending(20, 4'b0001, osr, period, res_osr, res_period);
+  set_limits(0, 4, 2, 400);
+  wait_res_valids(1, 6);
+  expect_res_no_loss(1);
+
+  // pair 1 off the rule until its lock fault
+  set_marks(1, 1900, 0);
+  fork
+    begin
+      repeat (12) begin
+        wait_res_valids(1, 1);
+        if (res_if.channel_fault[1] === 1'b1) fault_seen = 1;
+        if (res_if.channel_fault[0] !== 1'b0) fail("channel fault of resolver 0 from pair 1");
+        if (fault_if.lock_fault[0] !== 1'b0)
+          fail("lock fault of a lending axis reaches protection");
+      end
+    end
+    begin
+      do @(negedge clk_i); while (cfg_if.evt_lock_lost[0] !== 1'b1);
+      event_seen = 1;
+    end
+  join
+  if (!fault_seen) fail("no channel fault of resolver 1 with marks off the lock rule");
+  if (!event_seen) fail("no evt_lock_lost of the lender");
+  if (u_model.res_loss_count[1] < 3) fail("too few lock losses of resolver 1");
+  expect_res_no_loss(0);
+  if (cfg_if.sdm_status[0][3][18] !== 1'b1 || cfg_if.sdm_status[0][3][31:24] < 8'd2)
+    fail($sformatf("SDM_PAIR of axis 0 is %h, expected a lock fault", cfg_if.sdm_status[0][3]));
+  if (cfg_if.sdm_status[0][0][18] !== 1'b0) fail("LOCK_FAULT of pair 0 set by pair 1");
+
+  // back on the rule: the fault clears at the first mark on the boundary
+  set_marks(1, 2000, 0);
+  wait_res_valids(1, 6);
+  if (res_if.channel_fault[1] !== 1'b0) fail("channel fault of resolver 1 stays after relock");
+  if (res_if.settled[1] !== 1'b1) fail("resolver 1 unsettled after relock");
+
+  // now pair 0, with the limit off and then at 1
+  set_limits(0, 4, 0, 400);
+  set_marks(0, 1700, 0);
+  wait_res_valids(0, 4);
+  if (res_if.channel_fault[0] !== 1'b0) fail("lock fault of resolver 0 with the limit off");
+  set_limits(0, 4, 1, 400);
+  wait_res_valids(0, 2);
+  if (res_if.channel_fault[0] !== 1'b1) fail("no lock fault of resolver 0 at limit 1");
+  if (cfg_if.sdm_status[0][0][18] !== 1'b1) fail("LOCK_FAULT of pair 0 not shown");
+  if (fault_if.lock_fault !== '0) fail("lock fault reaches protection");
+  set_marks(0, 2000, 0);
+  wait_res_valids(0, 6);
+  if (res_if.channel_fault !== '0) fail("channel faults stay after relock");
+endtask
+
+// rails, stuck bits and a missing returned clock of a lending axis
+task automatic test_lend_faults();
+  int osr[NUM_AXES] = '{64, 64, 64, 64};
+  int period[NUM_AXES] = '{1280, 1280, 0, 1280};
+  int res_osr[NUM_RES] = '{250, 250, 250, 250, 25, 25, 250, 250};
+  int res_period[NUM_RES] = '{0, 0, 0, 0, 1000, 1500, 0, 0};
+  int rails;
+  start_lending(20, 4'b0100, osr, period, res_osr, res_period);
+  set_limits(2, 4, 3, 0);
+  wait_res_valids(5, 6);
+  if (res_if.rail[4] !== 2'b00 || res_if.rail[5] !== 2'b00) fail("rail flags on live streams");
+
+  // sine of resolver 5 held at 1, its cosine at 0: both rails at every settled valid
+  force_bit[10] = 1;
+  force_bit[11] = 0;
+  wait_res_valids(5, 2);
+  rails = 0;
+  repeat (8) begin
+    wait_res_valids(5, 1);
+    if (res_if.settled[5] === 1'b1) begin
+      rails++;
+      if (res_if.rail[5] !== 2'b11) fail($sformatf("rail[5] is %b at full scale", res_if.rail[5]));
+      if (res_if.data_sin[5] !== 25'sd7813 || res_if.data_cos[5] !== -25'sd7812)
+        fail($sformatf(
+             "resolver 5 data %0d %0d at the rails", res_if.data_sin[5], res_if.data_cos[5]));
+    end
+    if (res_if.rail[4] !== 2'b00) fail("rail flags on resolver 4 from resolver 5");
+  end
+  if (rails < 4) fail("too few settled valids at the rails");
+  force_bit[10] = -1;
+  force_bit[11] = -1;
+  wait_res_valids(5, 6);
+  if (res_if.rail[5] !== 2'b00) fail("rail flags stay after release");
+
+  // stuck cosine of resolver 4
+  set_limits(2, 4, 3, 100);
+  force_bit[9] = 0;
+  wait_cycles(150 * 20);
+  if (res_if.channel_fault !== 8'b0001_0000)
+    fail($sformatf("channel faults %b with channel 9 stuck", res_if.channel_fault));
+  if (fault_if.stuck[2] !== 1'b0) fail("stuck flag of a lending axis reaches protection");
+  if (cfg_if.sdm_status[2][0][11:8] !== 4'b0010) fail("STUCK of channel 9 not shown");
+  force_bit[9] = -1;
+  wait_cycles(200);
+  if (res_if.channel_fault !== '0) fail("channel fault stays after the stuck bit");
+
+  // missing returned clock of the lender: both of its resolvers
+  return_on[8] = 1'b0;
+  wait_cycles(200);
+  if (res_if.channel_fault !== 8'b0011_0000)
+    fail($sformatf("channel faults %b with the clock missing", res_if.channel_fault));
+  if (fault_if.clk_missing !== '0) fail("missing clock of a lending axis reaches protection");
+  if (cfg_if.sdm_status[2][0][19] !== 1'b1) fail("CLK_MISSING of the lender not shown");
+
+  // a motor axis still reports its own
+  return_on[4] = 1'b0;
+  wait_cycles(200);
+  if (fault_if.clk_missing !== 4'b0010) fail("missing clock of motor axis 1 not reported");
+  return_on[4] = 1'b1;
+  return_on[8] = 1'b1;
+  wait_cycles(100);
+  if (res_if.channel_fault !== '0 || fault_if.clk_missing !== '0) fail("faults stay");
+  wait_res_valids(4, 4);
+endtask
+
+// a lent channel's comparator runs with its thresholds unused; a motor axis on the same levels
+// raises its flags
+task automatic test_lend_thresholds();
+  int osr[NUM_AXES] = '{64, 64, 64, 64};
+  int period[NUM_AXES] = '{1024, 1024, 1024, 1024};
+  int res_osr[NUM_RES] = '{250, 250, 64, 64, 250, 250, 250, 250};
+  int res_period[NUM_RES] = '{0, 0, 2048, 2048, 0, 0, 0, 0};
+  int motor_flags = 0;
+  int comp_valids = 0;
+  start_lending(16, 4'b0010, osr, period, res_osr, res_period);
+  for (int a = 0; a < 2; a++) begin
+    write_cfg(a, 3, 100);
+    for (int c = 0; c < CH; c++) set_threshold(a, c, 200, -200);
+  end
+  for (int step = 0; step < 200; step++) begin
+    for (int c = 0; c < CH; c++) begin
+      level_port[c] = 0.8 * $sin(6.2831853 * (step / 50.0 + c / 8.0));
+      level_port[CH+c] = level_port[c];
+    end
+    repeat (100) begin
+      @(negedge clk_i);
+      if (comp_if.over_high[0] != '0 || comp_if.under_low[0] != '0 ||
+          comp_if.current_pos[0] != '0 || comp_if.current_neg[0] != '0)
+        motor_flags++;
+      if (comp_if.valid[1] === 1'b1) comp_valids++;
+      if (comp_if.over_high[1] !== '0 || comp_if.under_low[1] !== '0 ||
+          comp_if.current_pos[1] !== '0 || comp_if.current_neg[1] !== '0)
+        fail("threshold flag or current sign of a lending axis");
+    end
+  end
+  if (motor_flags == 0) fail("no flag on the motor axis");
+  if (comp_valids < 20) fail("few comparator valids of the lending axis");
+  if (cfg_if.sdm_status[1][0][15:12] !== 4'hF) fail("READY of the lending axis not shown");
+  expect_res_settled(2, 8);
+  expect_res_settled(3, 8);
+endtask
+
+// park leaves a lender running; its filter domain gated stops it, and it restarts with a start
+// strobe
+task automatic test_lend_park();
+  int osr[NUM_AXES] = '{50, 50, 50, 50};
+  int period[NUM_AXES] = '{2000, 0, 2000, 2000};
+  int res_osr[NUM_RES] = '{250, 250, 40, 50, 250, 250, 250, 250};
+  int res_period[NUM_RES] = '{0, 0, 4000, 4000, 0, 0, 0, 0};
+  bit [31:0] pattern;
+  start_lending(20, 4'b0010, osr, period, res_osr, res_period);
+  wait_res_valids(2, 6);
+  for (int k = 0; k < 3; k++) begin
+    int earlier = u_model.res_settled_count[2];
+    @(posedge clk_i);
+    park_mask <= '1;
+    wait_cycles(5000 + 1234 * k);
+    if (sd_clk_o[3:0] !== 4'h0 || sd_clk_o[15:8] !== 8'h0) fail("pins of a parked motor axis run");
+    if (u_model.res_settled_count[2] < earlier + 1) fail("lender stopped in park");
+    if (pm_if.en_filter !== 4'b0010) fail($sformatf("filter enables %b in park", pm_if.en_filter));
+    @(posedge clk_i);
+    park_mask <= '0;
+    wait_valids(0, 4);
+  end
+  expect_res_no_loss(2);
+  expect_res_no_loss(3);
+  expect_res_settled(2, 8);
+
+  // filter domain of the lender off
+  @(posedge clk_i);
+  filter_off[1] <= 1'b1;
+  wait_cycles(3000);
+  if (sd_clk_o[7:4] !== 4'h0) fail("pins of a lender with its filter domain off run");
+  @(posedge clk_i);
+  filter_off[1] <= 1'b0;
+  // the first mark only aligns the counter, and the interval is four decimations
+  res_pattern(3, 6, pattern);
+  if (pattern[5:1] != 5'b11111)
+    fail($sformatf("resolver 3 settled pattern %b after the restart, expected 11111x", pattern[5:0]
+         ));
+  expect_res_no_loss(3);
+endtask
+
+// an axis moves from motor to lender and back
+task automatic test_lend_switch();
+  int osr[NUM_AXES] = '{32, 32, 32, 32};
+  int period[NUM_AXES] = '{1280, 1280, 1280, 1280};
+  int res_osr[NUM_RES] = '{250, 250, 250, 250, 250, 250, 50, 100};
+  int res_period[NUM_RES] = '{0, 0, 0, 0, 0, 0, 4000, 4000};
+  void'($urandom(41));
+  start_lending(20, 4'b0000, osr, period, res_osr, res_period);
+  set_marks(6, 4000, 100);
+  set_marks(7, 4000, 1900);
+  for (int k = 0; k < 4; k++) begin
+    wait_valids(3, 5 + k);
+    if (sample_if.settled[3] !== 4'hF) fail("axis 3 unsettled as a motor axis");
+    set_axis(3, 1'b0);
+    wait_cycles($urandom_range(1, 30));
+    set_lend(3, 1'b1);
+    wait_res_valids(7, 5);
+    if (res_if.settled[6] !== 1'b1 || res_if.settled[7] !== 1'b1)
+      fail("axis 3 pairs unsettled as a lender");
+    if (k == 2) set_channels(3, 4'b1100);
+    if (k == 3) set_channels(3, 4'b0011);
+    wait_cycles($urandom_range(1, 3000));
+    set_lend(3, 1'b0);
+    set_channels(3, 4'hF);
+    wait_cycles($urandom_range(1, 30));
+    set_axis(3, 1'b1);
+  end
+  wait_valids(3, 5);
+  if (cfg_if.sdm_status[3][3] !== '0) fail("SDM_PAIR of a motor axis is not zero");
+  expect_no_loss(3);
+  expect_res_no_loss(6);
+  expect_res_no_loss(7);
+endtask
+
+// marks of the resolver on a lockable interval for the settings in the registers
+task automatic lock_marks(input int r);
+  int divider;
+  int ratio;
+  int multiple;
+  @(negedge clk_i);
+  divider = int'(cfg_if.sdm_div);
+  ratio = int'(cfg_if.res_set[r][8:0]);
+  multiple = $urandom_range(1, 4);
+  divider = divider < DIV_MIN ? DIV_MIN : divider > DIV_MAX ? DIV_MAX : divider;
+  ratio = ratio < OSR_MIN ? OSR_MIN : ratio > OSR_MAX ? OSR_MAX : ratio;
+  if (ratio * divider * multiple > 20000) multiple = 1;
+  set_marks(r, ratio * divider * multiple, $urandom_range(0, 300));
+endtask
+
+// random settings, enables, marks, events and faults on lenders and motor axes, all checked by
+// the model
+task automatic test_lend_random();
+  int osr[NUM_AXES] = '{64, 50, 25, 128};
+  int period[NUM_AXES] = '{1280, 2000, 1000, 2560};
+  int res_osr[NUM_RES] = '{25, 50, 100, 125, 40, 20, 200, 250};
+  int res_period[NUM_RES] = '{2000, 2000, 4000, 5000, 4000, 2000, 8000, 10000};
+  void'($urandom(53));
+  watchdog_cycles = 2000000;
+  start_lending(20, 4'b0101, osr, period, res_osr, res_period);
+  repeat (250) begin
+    int axis = $urandom_range(0, NUM_AXES - 1);
+    int r = $urandom_range(0, NUM_RES - 1);
+    int channel = $urandom_range(0, NUM_CH - 1);
+    wait_cycles($urandom_range(20, 6000));
+    case ($urandom_range(
+        0, 19
+    ))
+      0: begin
+        set_div($urandom_range(14, 42));
+        for (int a = 0; a < NUM_AXES; a++) lock_events(a);
+        for (int k = 0; k < NUM_RES; k++) lock_marks(k);
+      end
+      1, 2: begin
+        set_res_osr(r, $urandom_range(0, 3) == 0 ? $urandom_range(0, 511
+                    ) : mix_ratios[$urandom_range(0, 11)]);
+        lock_marks(r);
+      end
+      3, 4, 5: lock_marks(r);
+      6: set_marks(r, $urandom_range(300, 6000), 0);
+      7: mark_once[r] = 1'b1;
+      8, 9: set_channels(axis, 4'($urandom_range(0, 15)));
+      10: begin
+        // an axis turns into a lender or back, always through a disabled cycle, and at most
+        // two axes lend
+        if (cfg_if.lend[axis] === 1'b1) begin
+          set_lend(axis, 1'b0);
+          set_axis(axis, 1'b1);
+        end else if ($countones(cfg_if.lend) < 2) begin
+          set_axis(axis, 1'b0);
+          set_lend(axis, 1'b1);
+        end
+      end
+      11: begin
+        @(posedge clk_i);
+        park_mask <= $urandom_range(0, 2) == 0 ? 4'($urandom_range(0, 15)) : '0;
+      end
+      12: begin
+        @(posedge clk_i);
+        filter_off[axis] <= $urandom_range(0, 3) == 0;
+      end
+      13: set_limits(axis, $urandom_range(0, 6), $urandom_range(0, 4), $urandom_range(0, 300));
+      14: force_bit[channel] = $urandom_range(0, 2) - 1;
+      15: return_on[axis*CH+return_channel[axis]] = $urandom_range(0, 3) != 0;
+      16, 17: level_port[channel] = ($urandom_range(0, 1800) - 900) / 1000.0;
+      18: event_once[axis] = 1'b1;
+      default: begin
+        @(posedge clk_i);
+        rst_ni <= 1'b0;
+        cfg_if.axis_enable <= '0;
+        wait_cycles($urandom_range(1, 6));
+        rst_ni <= 1'b1;
+        for (int a = 0; a < NUM_AXES; a++) if (cfg_if.lend[a] !== 1'b1) set_axis(a, 1'b1);
+      end
+    endcase
+  end
+  for (int r = 0; r < NUM_RES; r++) begin
+    if (u_model.res_valid_count[r] == 0 && cfg_if.lend[r/PAIRS_PER_AXIS] === 1'b1)
+      fail($sformatf("resolver %0d: no valid", r));
+  end
+
+  // axes 0 and 2 lend, faults released and marks on the lock rule: every lent pair ends settled
+  for (int a = 0; a < NUM_AXES; a++) begin
+    if (a % 2 != 0 && cfg_if.lend[a] === 1'b1) begin
+      set_lend(a, 1'b0);
+      set_axis(a, 1'b1);
+    end
+  end
+  for (int a = 0; a < NUM_AXES; a += 2) begin
+    if (cfg_if.lend[a] !== 1'b1) begin
+      set_axis(a, 1'b0);
+      set_lend(a, 1'b1);
+    end
+  end
+  for (int i = 0; i < NUM_CH; i++) begin
+    force_bit[i] = -1;
+    return_on[i] = 1'b1;
+  end
+  @(posedge clk_i);
+  park_mask  <= '0;
+  filter_off <= '0;
+  for (int a = 0; a < NUM_AXES; a++) set_channels(a, 4'hF);
+  for (int r = 0; r < NUM_RES; r++) lock_marks(r);
+  for (int r = 0; r < NUM_RES; r++) begin
+    if (cfg_if.lend[r/PAIRS_PER_AXIS] === 1'b1) begin
+      fork
+        automatic int k = r;
+        begin
+          wait_res_valids(k, 6);
+          if (res_if.settled[k] !== 1'b1) fail($sformatf("resolver %0d unsettled at the end", k));
+        end
+      join_none
+    end
+  end
+  wait fork;
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "osr_min": test_osr_min();
@@ -752,6 +1250,14 @@ task automatic run_test(input string name);
     "park": test_park();
     "stop_in_flight": test_stop_in_flight();
     "random_mix": test_random_mix();
+    "lend_lock": test_lend_lock();
+    "lend_osr": test_lend_osr();
+    "lend_loss": test_lend_loss();
+    "lend_faults": test_lend_faults();
+    "lend_thresholds": test_lend_thresholds();
+    "lend_park": test_lend_park();
+    "lend_switch": test_lend_switch();
+    "lend_random": test_lend_random();
     default: fail({"unknown test ", name});
   endcase
 endtask

@@ -5,6 +5,7 @@ bind sid_sdm_axis sid_sdm_checker u_checker (
     .count_i(count_i),
     .div_i(div_i),
     .run_i(run),
+    .lend_i(lend_i),
     .enable_i(enable),
     .active_i(active),
     .sd_clk_i(sd_clk_o),
@@ -13,6 +14,11 @@ bind sid_sdm_axis sid_sdm_checker u_checker (
     .settled_i(sample_settled_o),
     .locked_i(locked),
     .lock_lost_i(lock_lost_o),
+    .mark_i(mark_i),
+    .res_valid_i(res_valid_o),
+    .res_settled_i(res_settled_o),
+    .res_rail_i(res_rail_o),
+    .res_fault_i(res_fault_o),
     .comp_valid_i(comp_valid_o),
     .comp_value_i(comp_value_o),
     .ready_i(ready_q),
@@ -21,5 +27,6 @@ bind sid_sdm_axis sid_sdm_checker u_checker (
     .current_pos_i(current_pos_o),
     .current_neg_i(current_neg_o),
     .stuck_i(stuck_o),
-    .clk_missing_i(clk_missing_o)
+    .clk_missing_i(clk_missing_o),
+    .lock_fault_i(lock_fault_o)
 );

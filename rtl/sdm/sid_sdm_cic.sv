@@ -1,7 +1,8 @@
 module sid_sdm_cic
   import sid_sdm_pkg::*;
 #(
-    parameter int WIDTH = 25
+    parameter int WIDTH = 25,
+    parameter bit RAIL  = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -19,9 +20,14 @@ module sid_sdm_cic
     input logic [ORDER_W-1:0] order_i,
     input logic bit_i,
     input logic [WIDTH-1:0] half_i,
+    // only a filter with the rail flag reads its full scale
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [WIDTH-1:0] full_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic [WIDTH-1:0] value_o,
-    output logic [WIDTH-1:0] value_next_o
+    output logic [WIDTH-1:0] value_next_o,
+    output logic rail_o
 );
 
   logic [WIDTH-1:0] integ1_q;
@@ -102,6 +108,30 @@ module sid_sdm_cic
         value_q <= value_next;
       end
     end
+  end
+
+  // raw output at 0 or full scale, both found by equality with the last comb register
+  if (RAIL) begin : g_rail
+    logic [WIDTH-1:0] top_q;
+    logic rail_q;
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        top_q  <= '0;
+        rail_q <= 1'b0;
+      end else begin
+        top_q <= delay3_q + full_i;
+        if (clear_i) begin
+          rail_q <= 1'b0;
+        end else if (write_i) begin
+          rail_q <= comb2_q == delay3_q || comb2_q == top_q;
+        end
+      end
+    end
+
+    assign rail_o = rail_q;
+  end else begin : g_no_rail
+    assign rail_o = 1'b0;
   end
 
   assign value_o = value_q;

@@ -7,12 +7,15 @@ module sid_sdm_control
 
     input logic tick_i,
     input logic run_i,
+    input logic lend_i,
     input logic [CH_PER_AXIS-1:0] active_i,
     input logic [CH_PER_AXIS-1:0] bits_i,
     input logic sample_event_i,
+    input logic [PAIRS_PER_AXIS-1:0] mark_i,
 
     // settings
     input logic [OSR_W-1:0] osr_i,
+    input logic [OSR_W-1:0] res_osr_i[PAIRS_PER_AXIS],
     input logic [ORDER_W-1:0] comp_order_i,
     input logic [COMP_OSR_W-1:0] comp_osr_i,
     input logic [LOCK_LIMIT_W-1:0] lock_limit_i,
@@ -24,18 +27,19 @@ module sid_sdm_control
     output logic integrate_o,
     output logic stage2_o,
     output logic stage3_o,
-    output logic comb1_o,
-    output logic comb2_o,
-    output logic comb3_o,
-    output logic write_o,
+    output logic [CH_PER_AXIS-1:0] comb1_o,
+    output logic [CH_PER_AXIS-1:0] comb2_o,
+    output logic [CH_PER_AXIS-1:0] comb3_o,
+    output logic [CH_PER_AXIS-1:0] write_o,
     output logic comp_comb1_o,
     output logic comp_comb2_o,
     output logic comp_comb3_o,
-    output logic [SAMPLE_W-1:0] half_o,
+    output logic [SAMPLE_W-1:0] half_o[CH_PER_AXIS],
+    output logic [SAMPLE_W-1:0] full_o[CH_PER_AXIS],
     output logic [COMP_W-1:0] comp_half_o,
     output logic [ORDER_W-1:0] comp_order_o,
     output logic [COMP_OSR_W-1:0] comp_osr_o,
-    output logic [OSR_W-1:0] osr_o,
+    output logic [OSR_W-1:0] osr_o[PAIRS_PER_AXIS],
 
     // comparator readiness
     output logic [CH_PER_AXIS-1:0] comp_ready_o,
@@ -48,21 +52,24 @@ module sid_sdm_control
     // results
     output logic [CH_PER_AXIS-1:0] settled_o,
     output logic sample_valid_o,
+    output logic [PAIRS_PER_AXIS-1:0] res_valid_o,
     output logic comp_valid_o,
     output logic lock_lost_o,
-    output logic lock_fault_o,
-    output logic locked_o,
-    output logic [LOSS_RUN_W-1:0] loss_run_o,
-    output logic [LOSSES_W-1:0] losses_o
+
+    // lock state per decimation group: the whole axis in group 0, or a lent pair
+    output logic [PAIRS_PER_AXIS-1:0] lock_fault_o,
+    output logic [PAIRS_PER_AXIS-1:0] locked_o,
+    output logic [LOSS_RUN_W-1:0] loss_run_o[PAIRS_PER_AXIS],
+    output logic [LOSSES_W-1:0] losses_o[PAIRS_PER_AXIS]
 );
 
   localparam int PIPE_DEPTH = 6;
   localparam int STAGE_COMB1 = 3;
   localparam int STAGE_COMB2 = 4;
   localparam int STAGE_COMB3 = 5;
+  localparam int GROUPS = PAIRS_PER_AXIS;
 
   // clamped settings
-  logic [OSR_W-1:0] osr_cfg;
   logic [ORDER_W-1:0] comp_order_cfg;
   logic [COMP_OSR_W-1:0] comp_osr_cfg;
 
@@ -71,14 +78,6 @@ module sid_sdm_control
   logic start;
   logic sample;
   logic [CH_PER_AXIS-1:0] clear_ch;
-  logic [DEC_COUNT_W-1:0] count_next;
-  logic boundary;
-  logic force_dec;
-  logic decimate;
-  logic forced;
-  logic restart;
-  logic loss;
-  logic osr_change;
   logic [CH_PER_AXIS-1:0] settled_now;
   logic comp_change;
   logic comp_restart;
@@ -86,31 +85,35 @@ module sid_sdm_control
   logic comp_decimate;
   logic [CH_PER_AXIS-1:0] comp_ready_now;
   logic comp_valid_now;
-  logic [LOSS_RUN_W-1:0] loss_run_next;
+
+  // decimation groups: group 0 decimates every channel of a motor axis, and a lending axis
+  // decimates channels 2p and 2p + 1 in group p
+  logic [GROUPS-1:0] group_run;
+  logic [GROUPS-1:0] group_start;
+  logic [GROUPS-1:0] group_sample;
+  logic [GROUPS-1:0] group_event;
+  logic [OSR_W-1:0] group_osr[GROUPS];
+  logic [GROUPS-1:0] decimate;
+  logic [GROUPS-1:0] forced;
+  logic [GROUPS-1:0] boundary;
+  logic [GROUPS-1:0] restart;
+  logic [GROUPS-1:0] osr_change;
+  logic [FILL_W-1:0] span[GROUPS];
+  logic [SAMPLE_W-1:0] half[GROUPS];
+  logic [SAMPLE_W-1:0] full[GROUPS];
+  logic [GROUPS-1:0] lock_lost;
+  logic [CH_PER_AXIS-1:0] group_of;
 
   // axis state
   logic started_q;
   logic [CH_PER_AXIS-1:0] live_q;
-  logic pending_q;
-  logic acquiring_q;
-  logic locked_q;
-  logic [DEC_COUNT_W-1:0] count_q;
-  logic [OSR_W-1:0] osr_q;
-  logic [LOSS_RUN_W-1:0] loss_run_q;
-  logic [LOSSES_W-1:0] losses_q;
   logic [FILL_W-1:0] fill_q[CH_PER_AXIS];
   logic [ORDER_W-1:0] comp_order_q;
   logic [COMP_OSR_W-1:0] comp_osr_q;
   logic [COMP_COUNT_W-1:0] comp_count_q;
   logic [COMP_FILL_W-1:0] comp_fill_q[CH_PER_AXIS];
-  logic lock_lost_q;
-  logic lock_fault_q;
 
-  // derived constants
-  logic [FILL_W-1:0] span_q;
-  logic [OSR_SQ_W-1:0] square_q;
-  logic [SAMPLE_W-1:0] cube_q;
-  logic [SAMPLE_W-1:0] half_q;
+  // comparator constants, recomputed from the setting in use
   logic [COMP_FILL_W-1:0] comp_span_q;
   logic [COMP_SQ_W-1:0] comp_square_q;
   logic [COMP_W-1:0] comp_cube_q;
@@ -122,27 +125,23 @@ module sid_sdm_control
   logic [CH_PER_AXIS-1:0] clear_q;
   logic [CH_PER_AXIS-1:0] comp_clear_q;
   logic [CH_PER_AXIS-1:0] active_dec_q;
-  logic decimate_q;
-  logic forced_q;
+  logic [GROUPS-1:0] decimate_q;
+  logic [GROUPS-1:0] forced_q;
   logic [CH_PER_AXIS-1:0] settled_dec_q;
   logic comp_decimate_q;
   logic [CH_PER_AXIS-1:0] comp_ready_q;
   logic comp_valid_dec_q;
 
   // outputs
+  logic [GROUPS-1:0] write_group;
   logic sample_valid_q;
+  logic [GROUPS-1:0] res_valid_q;
   logic [CH_PER_AXIS-1:0] settled_q;
   logic comp_valid_q;
   logic [CH_PER_AXIS-1:0] data_fresh_q;
   logic [CH_PER_AXIS-1:0] comp_fresh_q;
 
   always_comb begin
-    osr_cfg = osr_i;
-    if (osr_i < OSR_LOW) begin
-      osr_cfg = OSR_LOW;
-    end else if (osr_i > OSR_HIGH) begin
-      osr_cfg = OSR_HIGH;
-    end
     comp_order_cfg = comp_order_i;
     if (comp_order_i == '0) begin
       comp_order_cfg = ORDER_ONE;
@@ -161,20 +160,56 @@ module sid_sdm_control
   assign sample = strobe && started_q;
   assign clear_ch = sample ? active_i & ~live_q : '0;
 
-  assign count_next = count_q + 1'b1;
-  assign boundary = count_next == osr_q;
-  assign force_dec = pending_q || sample_event_i;
-  assign decimate = sample && (boundary || force_dec);
-  assign forced = sample && force_dec;
-  assign restart = forced && !boundary;
-  // the first event after a start only aligns the counter and is not counted as a loss
-  assign loss = restart && !acquiring_q;
-  assign osr_change = decimate && osr_cfg != osr_q;
+  // group sources
+  always_comb begin
+    group_run[0]   = run_i;
+    group_event[0] = lend_i ? mark_i[0] : sample_event_i;
+    group_osr[0]   = lend_i ? res_osr_i[0] : osr_i;
+    for (int p = 1; p < GROUPS; p++) begin
+      group_run[p]   = run_i && lend_i;
+      group_event[p] = lend_i && mark_i[p];
+      group_osr[p]   = res_osr_i[p];
+    end
+    for (int p = 0; p < GROUPS; p++) begin
+      group_start[p]  = start && group_run[p];
+      group_sample[p] = sample && group_run[p];
+    end
+    for (int c = 0; c < CH_PER_AXIS; c++) begin
+      group_of[c] = lend_i && c >= CH_PER_AXIS / GROUPS;
+    end
+  end
+
+  for (genvar p = 0; p < GROUPS; p++) begin : g_group
+    sid_sdm_decimation u_decimation (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .run_i(group_run[p]),
+        .start_i(group_start[p]),
+        .sample_i(group_sample[p]),
+        .event_i(group_event[p]),
+        .osr_i(group_osr[p]),
+        .lock_limit_i(lock_limit_i),
+        .decimate_o(decimate[p]),
+        .forced_o(forced[p]),
+        .boundary_o(boundary[p]),
+        .restart_o(restart[p]),
+        .osr_change_o(osr_change[p]),
+        .osr_o(osr_o[p]),
+        .span_o(span[p]),
+        .half_o(half[p]),
+        .full_o(full[p]),
+        .locked_o(locked_o[p]),
+        .lock_lost_o(lock_lost[p]),
+        .lock_fault_o(lock_fault_o[p]),
+        .loss_run_o(loss_run_o[p]),
+        .losses_o(losses_o[p])
+    );
+  end
 
   always_comb begin
     for (int c = 0; c < CH_PER_AXIS; c++) begin
-      settled_now[c] = forced && boundary && active_i[c] && !clear_ch[c] &&
-          fill_q[c] + 1'b1 >= span_q;
+      settled_now[c] = forced[group_of[c]] && boundary[group_of[c]] && active_i[c] &&
+          !clear_ch[c] && fill_q[c] + 1'b1 >= span[group_of[c]];
     end
   end
 
@@ -192,74 +227,18 @@ module sid_sdm_control
 
   assign comp_valid_now = comp_decimate && (active_i != '0) && ((comp_ready_now | ~active_i) == '1);
 
-  always_comb begin
-    loss_run_next = loss_run_q;
-    if (!run_i || start) begin
-      loss_run_next = '0;
-    end else if (forced && boundary) begin
-      loss_run_next = '0;
-    end else if (loss && loss_run_q != '1) begin
-      loss_run_next = loss_run_q + 1'b1;
-    end
-  end
-
-  // axis decimation state
+  // axis strobe state
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       started_q <= 1'b0;
       live_q <= '0;
-      pending_q <= 1'b0;
-      acquiring_q <= 1'b0;
-      locked_q <= 1'b0;
-      count_q <= '0;
-      osr_q <= OSR_LOW;
-      loss_run_q <= '0;
-      losses_q <= '0;
-      half_q <= '0;
-      lock_lost_q <= 1'b0;
-      lock_fault_q <= 1'b0;
+    end else if (!run_i) begin
+      started_q <= 1'b0;
+      live_q <= '0;
     end else begin
-      loss_run_q   <= loss_run_next;
-      lock_lost_q  <= loss;
-      lock_fault_q <= run_i && lock_limit_i != '0 && loss_run_next >= lock_limit_i;
-      if (!run_i) begin
-        started_q <= 1'b0;
-        live_q <= '0;
-        pending_q <= 1'b0;
-        acquiring_q <= 1'b0;
-        locked_q <= 1'b0;
-      end else begin
-        live_q <= strobe ? active_i : live_q & active_i;
-        if (start) begin
-          started_q <= 1'b1;
-          acquiring_q <= 1'b1;
-          locked_q <= 1'b0;
-          count_q <= '0;
-          osr_q <= osr_cfg;
-          losses_q <= '0;
-          if (sample_event_i) begin
-            pending_q <= 1'b1;
-          end
-        end else if (sample) begin
-          count_q <= decimate ? '0 : count_next;
-          if (force_dec) begin
-            pending_q <= 1'b0;
-            acquiring_q <= 1'b0;
-            locked_q <= boundary;
-          end
-          if (loss && losses_q != '1) begin
-            losses_q <= losses_q + 1'b1;
-          end
-          if (osr_change) begin
-            osr_q <= osr_cfg;
-          end
-          // latched before the osr takes its new value, so the offset matches the interval
-          if (decimate) begin
-            half_q <= cube_q >> 1;
-          end
-        end else if (sample_event_i) begin
-          pending_q <= 1'b1;
-        end
+      live_q <= strobe ? active_i : live_q & active_i;
+      if (start) begin
+        started_q <= 1'b1;
       end
     end
   end
@@ -276,9 +255,9 @@ module sid_sdm_control
       end
     end else if (sample) begin
       for (int c = 0; c < CH_PER_AXIS; c++) begin
-        if (clear_ch[c] || restart || osr_change) begin
+        if (clear_ch[c] || restart[group_of[c]] || osr_change[group_of[c]]) begin
           fill_q[c] <= '0;
-        end else if (active_i[c] && fill_q[c] < span_q) begin
+        end else if (active_i[c] && fill_q[c] < span[group_of[c]]) begin
           fill_q[c] <= fill_q[c] + 1'b1;
         end
       end
@@ -313,22 +292,16 @@ module sid_sdm_control
     end
   end
 
-  // offsets and settling spans, recomputed from the settings in use
+  // comparator offset and settling span, recomputed from the setting in use
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      span_q <= '0;
-      square_q <= '0;
-      cube_q <= '0;
-      comp_span_q <= '0;
+      comp_span_q   <= '0;
       comp_square_q <= '0;
-      comp_cube_q <= '0;
-      comp_half_q <= '0;
+      comp_cube_q   <= '0;
+      comp_half_q   <= '0;
     end else begin
-      span_q <= FILL_W'(osr_q) + (FILL_W'(osr_q) << 1);
-      square_q <= OSR_SQ_W'(osr_q) * OSR_SQ_W'(osr_q);
-      cube_q <= SAMPLE_W'(square_q) * SAMPLE_W'(osr_q);
       comp_square_q <= COMP_SQ_W'(comp_osr_q) * COMP_SQ_W'(comp_osr_q);
-      comp_cube_q <= COMP_W'(comp_square_q) * COMP_W'(comp_osr_q);
+      comp_cube_q   <= COMP_W'(comp_square_q) * COMP_W'(comp_osr_q);
       case (comp_order_q)
         ORDER_ONE: begin
           comp_span_q <= COMP_FILL_W'(comp_osr_q);
@@ -361,8 +334,8 @@ module sid_sdm_control
       clear_q <= '0;
       comp_clear_q <= '0;
       active_dec_q <= '0;
-      decimate_q <= 1'b0;
-      forced_q <= 1'b0;
+      decimate_q <= '0;
+      forced_q <= '0;
       settled_dec_q <= '0;
       comp_decimate_q <= 1'b0;
       comp_ready_q <= '0;
@@ -381,22 +354,26 @@ module sid_sdm_control
     end
   end
 
+  assign write_group = pipe_q[STAGE_COMB3] ? forced_q : '0;
+
   // interface outputs
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       sample_valid_q <= 1'b0;
+      res_valid_q <= '0;
       settled_q <= '0;
       comp_valid_q <= 1'b0;
       data_fresh_q <= '0;
       comp_fresh_q <= '0;
     end else begin
       // the pipeline is flushed at the end of a stop cycle, too late for its last stage
-      sample_valid_q <= write_o && run_i;
-      comp_valid_q   <= comp_comb3_o && comp_valid_dec_q && run_i;
+      sample_valid_q <= write_group[0] && run_i && !lend_i;
+      res_valid_q <= run_i && lend_i ? write_group : '0;
+      comp_valid_q <= comp_comb3_o && comp_valid_dec_q && run_i;
       for (int c = 0; c < CH_PER_AXIS; c++) begin
         if (!active_i[c]) begin
           settled_q[c] <= 1'b0;
-        end else if (write_o) begin
+        end else if (write_o[c]) begin
           settled_q[c] <= settled_dec_q[c];
         end
       end
@@ -405,7 +382,7 @@ module sid_sdm_control
       for (int c = 0; c < CH_PER_AXIS; c++) begin
         if (!active_i[c]) begin
           data_fresh_q[c] <= 1'b0;
-        end else if (write_o) begin
+        end else if (write_o[c]) begin
           data_fresh_q[c] <= active_dec_q[c];
         end
         if (!active_i[c] || comp_flush_o[c]) begin
@@ -417,24 +394,30 @@ module sid_sdm_control
     end
   end
 
+  // per-channel strobes of its group
+  always_comb begin
+    for (int c = 0; c < CH_PER_AXIS; c++) begin
+      comb1_o[c] = pipe_q[STAGE_COMB1] && decimate_q[group_of[c]];
+      comb2_o[c] = pipe_q[STAGE_COMB2] && decimate_q[group_of[c]];
+      comb3_o[c] = pipe_q[STAGE_COMB3] && decimate_q[group_of[c]];
+      write_o[c] = write_group[group_of[c]];
+      half_o[c]  = half[group_of[c]];
+      full_o[c]  = full[group_of[c]];
+    end
+  end
+
   assign clear_o = pipe_q[0] ? clear_q : '0;
   assign comp_clear_o = pipe_q[0] ? comp_clear_q : '0;
   assign bits_o = bits_q;
   assign integrate_o = pipe_q[0];
   assign stage2_o = pipe_q[1];
   assign stage3_o = pipe_q[2];
-  assign comb1_o = pipe_q[STAGE_COMB1] && decimate_q;
-  assign comb2_o = pipe_q[STAGE_COMB2] && decimate_q;
-  assign comb3_o = pipe_q[STAGE_COMB3] && decimate_q;
-  assign write_o = pipe_q[STAGE_COMB3] && forced_q;
   assign comp_comb1_o = pipe_q[STAGE_COMB1] && comp_decimate_q;
   assign comp_comb2_o = pipe_q[STAGE_COMB2] && comp_decimate_q;
   assign comp_comb3_o = pipe_q[STAGE_COMB3] && comp_decimate_q;
-  assign half_o = half_q;
   assign comp_half_o = comp_half_q;
   assign comp_order_o = comp_order_q;
   assign comp_osr_o = comp_osr_q;
-  assign osr_o = osr_q;
 
   assign comp_ready_o = comp_ready_q;
   assign comp_flush_o = comp_restart ? '1 : clear_ch;
@@ -443,11 +426,8 @@ module sid_sdm_control
 
   assign settled_o = settled_q;
   assign sample_valid_o = sample_valid_q;
+  assign res_valid_o = res_valid_q;
   assign comp_valid_o = comp_valid_q;
-  assign lock_lost_o = lock_lost_q;
-  assign lock_fault_o = lock_fault_q;
-  assign locked_o = locked_q;
-  assign loss_run_o = loss_run_q;
-  assign losses_o = losses_q;
+  assign lock_lost_o = lock_lost != '0;
 
 endmodule

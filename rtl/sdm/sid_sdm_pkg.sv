@@ -13,6 +13,7 @@ package sid_sdm_pkg;
   localparam int ST_SDM_STATE = ST_SDM_FIRST + 0;
   localparam int ST_SDM_SETTING = ST_SDM_FIRST + 1;
   localparam int ST_SDM_LOSSES = ST_SDM_FIRST + 2;
+  localparam int ST_SDM_PAIR = ST_SDM_FIRST + 3;
   localparam int ST_SDM_DATA0 = ST_SDM_FIRST + 4;
   localparam int ST_SDM_COMP0 = ST_SDM_FIRST + 8;
 
@@ -93,6 +94,15 @@ package sid_sdm_pkg;
     logic [CH_PER_AXIS-1:0] active;
     logic [CH_PER_AXIS-1:0] settled;
   } sid_sdm_state_t;
+
+  typedef struct packed {
+    logic [LOSS_RUN_W-1:0] loss_run;
+    logic [4:0] reserved_hi;
+    logic lock_fault;
+    logic locked;
+    logic [7:0] reserved_lo;
+    logic [OSR_W-1:0] osr;
+  } sid_sdm_pair_t;
 
   typedef struct packed {
     logic [1:0] reserved3;
