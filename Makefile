@@ -63,7 +63,7 @@ mutants:
 	python3 dv/mutants/run.py --jobs $(JOBS) $(if $(UNITS),--units $(UNITS))
 
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_RUNS := sched-safety sched-pick sched-progress cordic-queue prot-gates pm-enables cap-safety hyst-limits
+FORMAL_RUNS := sched-safety sched-pick sched-progress cordic-queue prot-gates pm-enables cap-safety hyst-limits rdc-service
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_RUNS))
 
 .PHONY: formal $(FORMAL_TARGETS)

@@ -1,0 +1,1893 @@
+module tb_rdc;
+  timeunit 1ns; timeprecision 1ps;
+  import sid_pkg::*;
+  import sid_res_model_pkg::*;
+
+  localparam int VALID_DELAY = 7;
+  localparam int LONE_LIMIT = 44;
+  localparam int FOUR_LIMIT = 196;
+  localparam int STATUS_DELAY = 1;
+  localparam int IDLE_CYCLES = 60;
+  localparam int MAX_ERRORS = 60;
+  localparam int MARK_SLACK = 4;
+  localparam longint DATA_LIMIT = (longint'(1) << 24) - 2;
+  localparam longint WATCHDOG_DEFAULT = 4_000_000;
+
+  typedef struct {
+    int r;
+    longint peak;
+    longint stamp;
+    longint mark;
+    bit negative;
+    int osr;
+    bit resolved;
+    bit optional;
+  } mark_entry_t;
+
+  typedef struct {
+    int r;
+    longint cycle;
+    res_sample_t sample;
+  } bank_entry_t;
+
+  typedef struct {
+    int r;
+    longint arrival;
+    res_sample_t sample;
+    bit optional;
+    bit lone;
+    int burst;
+    int rank;
+  } queue_entry_t;
+
+  typedef struct {
+    int r;
+    longint from;
+    longint to;
+    bit [RES_FAULT_W-1:0] bits;
+    bit seen;
+    bit required;
+  } evt_entry_t;
+
+  typedef struct {
+    bit pending;
+    longint due;
+    sid_angle_t angle;
+    sid_omega_t speed;
+    res_result_t result;
+    res_cfg_t cfg;
+  } status_entry_t;
+
+  logic clk;
+  logic rst_n;
+  logic exc;
+  logic exc_en;
+
+  sid_cfg_if cfg ();
+  sid_pm_if pm ();
+  sid_res_if res ();
+
+  sid_rdc u_dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .res_exc_o(exc),
+      .res_exc_en_o(exc_en),
+      .cfg(cfg.rdc),
+      .pm(pm.rdc),
+      .res(res.rdc)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1.25 clk = !clk;
+  end
+
+  // resolver cover points of the test plan; the unit bench has no protection
+  sid_word_t prot_status_none[NUM_AXES][ST_PROT_WORDS];
+
+  always_comb begin
+    for (int n = 0; n < NUM_AXES; n++) begin
+      for (int w = 0; w < ST_PROT_WORDS; w++) prot_status_none[n][w] = '0;
+    end
+  end
+
+  sid_cover_resolver u_cover_resolver (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .axis_enable_i(cfg.axis_enable),
+      .lend_i(cfg.lend),
+      .res_source_i(cfg.res_source),
+      .res_select_i(cfg.res_select),
+      .res_on_i(cfg.res_on),
+      .res_apply_i(cfg.res_apply),
+      .res_state_i(cfg.res_state),
+      .evt_res_fault_i(cfg.evt_res_fault),
+      .valid_i(res.valid),
+      .settled_i(res.settled),
+      .update_valid_i(res.update_valid),
+      .update_res_i(res.update_res),
+      .update_angle_i(res.update_angle),
+      .update_speed_i(res.update_speed),
+      .angle_valid_i(res.angle_valid),
+      .fault_i(res.fault),
+      .res_exc_en_i(exc_en),
+      .prot_status_i(prot_status_none),
+      .parked_i(pm.parked),
+      .en_filter_i(pm.en_filter)
+  );
+
+  longint cycle;
+  int errors;
+  string test_name;
+  longint watchdog_limit;
+  int max_errors;
+  event monitor_done;
+
+  function automatic void fail(input string text);
+    errors++;
+    if (errors <= max_errors) $error("cycle %0d: %s", cycle, text);
+  endfunction
+
+  // host and bank controls, applied on the falling edge
+  logic tb_rst_n;
+  logic [NUM_RES-1:0] tb_on;
+  int tb_div;
+  logic [RES_PERIOD_W-1:0] tb_period;
+  logic [RES_PERIOD_W-1:0] tb_period_shadow;
+  sid_word_t tb_set[NUM_RES];
+  sid_word_t tb_set_shadow[NUM_RES];
+  logic [RES_AMPL_W-1:0] tb_ampl;
+  logic tb_pending;
+  sid_word_t tb_cfg[NUM_RES][RES_CFG_WORDS];
+  logic [NUM_RES-1:0] tb_channel_fault;
+
+  // bank divider
+  int bank_k;
+  int bank_d;
+  logic drive_rst_prev;
+
+  // bank decimations waiting for their valid cycle
+  bank_entry_t bank_queue[$];
+
+  function automatic int clamp_div(input int value);
+    if (value < DIV_MIN) return DIV_MIN;
+    if (value > DIV_MAX) return DIV_MAX;
+    return value;
+  endfunction
+
+  task automatic drive();
+    drive_rst_prev = rst_n;
+    rst_n = tb_rst_n;
+    cfg.res_on = tb_on;
+    cfg.res_period = tb_period;
+    cfg.res_period_shadow = tb_period_shadow;
+    cfg.res_ampl = tb_ampl;
+    cfg.res_commit_pending = tb_pending;
+    for (int r = 0; r < NUM_RES; r++) begin
+      cfg.res_set[r] = tb_set[r];
+      cfg.res_set_shadow[r] = tb_set_shadow[r];
+      for (int w = 0; w < RES_CFG_WORDS; w++) cfg.res_cfg[r][w] = tb_cfg[r][w];
+    end
+    pm.en_res = 1'b1;
+    pm.parked = 1'b0;
+    for (int n = 0; n < NUM_AXES; n++) begin
+      cfg.lend[n] = (tb_on[PAIRS_PER_AXIS*n+:PAIRS_PER_AXIS] != '0);
+      cfg.res_source[n] = 1'b0;
+      cfg.res_select[n] = '0;
+      cfg.axis_enable[n] = 1'b0;
+      pm.en_filter[n] = cfg.lend[n];
+    end
+
+    if (drive_rst_prev !== 1'b1 || bank_k == bank_d - 1) begin
+      bank_k = 0;
+      bank_d = clamp_div(tb_div);
+    end else begin
+      bank_k++;
+    end
+    res.tick = (bank_k == 0);
+    res.div = DIV_W'(bank_d);
+
+    res.valid = '0;
+    res.channel_fault = tb_channel_fault;
+    foreach (bank_queue[i]) begin
+      if (bank_queue[i].cycle == cycle) begin
+        automatic int r = bank_queue[i].r;
+        res.valid[r] = 1'b1;
+        res.data_sin[r] = SAMPLE_W'(bank_queue[i].sample.data_sin);
+        res.data_cos[r] = SAMPLE_W'(bank_queue[i].sample.data_cos);
+        res.settled[r] = bank_queue[i].sample.settled;
+        res.rail[r] = bank_queue[i].sample.rail;
+      end
+    end
+  endtask
+
+  always @(negedge clk) drive();
+
+  // sample sources of the resolvers
+  real src_angle[NUM_RES];
+  real src_speed[NUM_RES];
+  real src_ampl[NUM_RES];
+  longint src_dc_sin[NUM_RES];
+  longint src_dc_cos[NUM_RES];
+  bit src_settled[NUM_RES];
+  bit [1:0] src_rail[NUM_RES];
+  bit src_random[NUM_RES];
+
+  function automatic real urand();
+    return real'($urandom) / 4294967296.0;
+  endfunction
+
+  function automatic longint clamp_data(input longint value);
+    if (value > DATA_LIMIT) return DATA_LIMIT;
+    if (value < -DATA_LIMIT) return -DATA_LIMIT;
+    return value;
+  endfunction
+
+  // random walk of angle, speed, amplitude and gains for the random test
+  function automatic void random_source(input int r, input longint stamp);
+    int pick;
+    pick = $urandom_range(99);
+    if (pick < 8) begin
+      src_angle[r] = urand() - src_speed[r] * real'(stamp);
+    end else if (pick < 20) begin
+      src_angle[r] += (urand() - 0.5) * 0.02;
+    end else if (pick < 30) begin
+      src_speed[r] = (urand() - 0.5) * 2.0 ** (-real'($urandom_range(24, 9)));
+      src_angle[r] = urand() - src_speed[r] * real'(stamp);
+    end
+    if ($urandom_range(9) == 0) src_ampl[r] = 5000.0 + urand() * 8.0e6;
+    src_settled[r] = ($urandom_range(9) != 0);
+    if ($urandom_range(7) == 0) begin
+      tb_cfg[r][RES_CFG_KP] = {11'd0, 5'($urandom_range(8)), 16'($urandom)};
+      tb_cfg[r][RES_CFG_KI] = {11'd0, 5'($urandom_range(16, 4)), 16'($urandom)};
+    end
+  endfunction
+
+  function automatic res_sample_t make_sample(input int r, input longint stamp, input bit negative);
+    res_sample_t sample;
+    real angle;
+    real sign;
+    if (src_random[r]) random_source(r, stamp);
+    angle = src_angle[r] + src_speed[r] * real'(stamp);
+    angle = angle - $floor(angle);
+    sign = negative ? -1.0 : 1.0;
+    sample.data_sin =
+        clamp_data(longint'(sign * src_ampl[r] * $sin(2.0 * RES_PI * angle)) + src_dc_sin[r]);
+    sample.data_cos =
+        clamp_data(longint'(sign * src_ampl[r] * $cos(2.0 * RES_PI * angle)) + src_dc_cos[r]);
+    sample.negative = negative;
+    sample.settled = src_settled[r];
+    sample.rail = src_rail[r];
+    sample.stamp = stamp;
+    return sample;
+  endfunction
+
+  // monitor state
+  logic prev_rst_n;
+  logic prev2_rst_n;
+  logic prev3_rst_n;
+  logic [NUM_RES-1:0] prev_on;
+  logic [NUM_RES-1:0] prev_chan;
+  logic [NUM_RES-1:0] prev_av;
+  logic [NUM_RES-1:0] prev_fault;
+  bit prev_running;
+  bit prev2_running;
+  bit prev_phase_running;
+  bit verbose;
+  longint trace_from;
+  longint trace_to;
+  bit started;
+  bit prev_apply;
+  logic prev_exc;
+  logic prev_tick;
+  longint exc_x;
+
+  mark_entry_t marks[$];
+  queue_entry_t queue[$];
+  evt_entry_t evts[$];
+
+  res_state_t st[NUM_RES];
+  status_entry_t status_due[NUM_RES];
+  bit status_zero[NUM_RES];
+  bit latch_before[NUM_RES];
+  bit latch_after[NUM_RES];
+  longint latch_from[NUM_RES];
+  bit valid_expected[NUM_RES];
+  bit valid_event_expected[NUM_RES];
+  sid_word_t dc_word[NUM_RES];
+  longint chan_change[NUM_RES];
+  longint skip_due[NUM_RES];
+  longint on_change[NUM_RES];
+  longint loose_until[NUM_RES];
+  longint resync_at[NUM_RES];
+  bit [RES_FAULT_W-1:0] loose_seen[NUM_RES];
+  longint last_activity;
+
+  // figures and counters
+  longint upd_count[NUM_RES];
+  longint total_updates;
+  longint last_update_cycle[NUM_RES];
+  longint last_dt[NUM_RES];
+  bit last_negative[NUM_RES];
+  int last_latency[NUM_RES];
+  longint chan_meets;
+  bit [RES_FAULT_W-1:0] model_bits_seen[NUM_RES];
+  longint fault_events[NUM_RES];
+  longint valid_events[NUM_RES];
+  longint valid_at_update[NUM_RES];
+  longint mark_count[NUM_RES];
+  longint apply_count;
+  longint stamp_skips;
+  longint dc_saturated;
+  longint busy_until;
+  longint uncertain_count;
+  longint compared;
+  real psi_err_max;
+  real theta_err_max;
+  real omega_err_max;
+  real mag_err_max;
+  int lone_latency_max;
+  int lone_count;
+  int four_latency_max;
+  int four_count;
+  int latency_max;
+  longint level_cycles[NUM_RES];
+  bit exc_check;
+  longint exc_periods;
+  real exc_ampl_err_max;
+  real exc_delay_min;
+  real exc_delay_max;
+  real corr_sin;
+  real corr_cos;
+  longint corr_count;
+  longint corr_start;
+  logic [RES_AMPL_W-1:0] corr_ampl;
+
+  function automatic longint floor_div2(input longint value);
+    return value >>> 1;
+  endfunction
+
+  function automatic void model_reset_resolver(input int r);
+    res_turn_on(st[r]);
+    latch_before[r] = 1'b0;
+    latch_after[r] = 1'b0;
+    latch_from[r] = 0;
+    status_due[r].pending = 1'b0;
+  endfunction
+
+  // expected marks of a peak, one per resolver
+  function automatic void add_peak(input bit negative);
+    mark_entry_t entry;
+    for (int r = 0; r < NUM_RES; r++) begin
+      entry.r = r;
+      entry.peak = cycle;
+      entry.stamp = cycle + longint'(cfg.res_set[r][RES_SET_DELAY_LSB+:RES_DELAY_W]);
+      entry.mark = 0;
+      entry.negative = negative;
+      entry.osr = int'(cfg.res_set[r][RES_SET_OSR_LSB+:OSR_W]);
+      entry.resolved = 1'b0;
+      entry.optional = !cfg.res_on[r];
+      marks.push_back(entry);
+    end
+  endfunction
+
+  // bank: decimation at the first tick at or after the mark, valid seven cycles later
+  function automatic void bank_answer(input mark_entry_t entry);
+    bank_entry_t decimation;
+    longint tick_cycle;
+    tick_cycle = (bank_k == 0) ? cycle : cycle + longint'(bank_d - bank_k);
+    decimation.r = entry.r;
+    decimation.cycle = tick_cycle + VALID_DELAY;
+    foreach (bank_queue[i]) begin
+      if (bank_queue[i].r == entry.r && bank_queue[i].cycle == decimation.cycle) begin
+        $display("cycle %0d: note: resolver %0d has two marks before one tick", cycle, entry.r);
+        return;
+      end
+    end
+    decimation.sample = make_sample(entry.r, entry.stamp, entry.negative);
+    bank_queue.push_back(decimation);
+  endfunction
+
+  task automatic check_marks();
+    longint div_now;
+    div_now = longint'(res.div);
+    for (int i = marks.size() - 1; i >= 0; i--) begin
+      if (!marks[i].resolved && marks[i].stamp == cycle) begin
+        automatic int due = -1;
+        foreach (marks[j]) begin
+          if (j != i && marks[j].r == marks[i].r && marks[j].resolved && marks[j].mark > cycle)
+            due = j;
+        end
+
+        // a stamp before a due mark of its resolver takes no mark of its own; a mark in the
+        // stamp's own cycle is no longer due, as in the steady state with 3 x OSR x DIV = PERIOD
+        if (due >= 0 && !marks[due].optional) begin
+          if (verbose) begin
+            $display("cycle %0d: stamp of resolver %0d skipped, mark of cycle %0d still due",
+                     cycle, marks[i].r, marks[due].mark);
+          end
+          if (!marks[i].optional) stamp_skips++;
+          marks.delete(i);
+          continue;
+        end
+        if (due >= 0) marks[i].optional = 1'b1;
+        marks[i].mark = cycle + (3 * longint'(marks[i].osr) * div_now) / 2;
+        marks[i].resolved = 1'b1;
+      end
+    end
+
+    for (int r = 0; r < NUM_RES; r++) begin
+      if (res.mark[r] === 1'b1) begin
+        automatic int found = -1;
+        mark_count[r]++;
+        foreach (marks[i]) begin
+          if (found < 0 && marks[i].r == r && marks[i].resolved && marks[i].mark == cycle)
+            found = i;
+        end
+        if (!cfg.res_on[r]) begin
+          fail($sformatf("mark of resolver %0d, which is off", r));
+        end
+        if (found < 0) begin
+          automatic longint nearest = -1;
+          foreach (marks[i]) begin
+            if (marks[i].r == r && marks[i].resolved) begin
+              if (nearest < 0 || (marks[i].mark - cycle) * (marks[i].mark - cycle) <
+                  (marks[nearest].mark - cycle) * (marks[nearest].mark - cycle))
+                nearest = i;
+            end
+          end
+          if (nearest >= 0) begin
+            fail($sformatf(
+                 "mark of resolver %0d %0d cycles after the expected cycle %0d (peak %0d, stamp %0d)",
+                 r,
+                 cycle - marks[nearest].mark,
+                 marks[nearest].mark,
+                 marks[nearest].peak,
+                 marks[nearest].stamp
+                 ));
+            found = nearest;
+          end else begin
+            fail($sformatf("unexpected mark of resolver %0d", r));
+          end
+        end
+        if (found >= 0) begin
+          automatic mark_entry_t entry = marks[found];
+          marks.delete(found);
+          if (cfg.res_on[r]) bank_answer(entry);
+        end
+      end
+    end
+
+    for (int i = marks.size() - 1; i >= 0; i--) begin
+      if (marks[i].resolved && marks[i].mark + MARK_SLACK <= cycle) begin
+        automatic mark_entry_t entry = marks[i];
+        marks.delete(i);
+        if (!entry.optional) begin
+          fail($sformatf(
+               "missing mark of resolver %0d for the %s peak at %0d (stamp %0d, due %0d)",
+               entry.r,
+               entry.negative ? "negative" : "positive",
+               entry.peak,
+               entry.stamp,
+               entry.mark
+               ));
+        end
+      end
+    end
+  endtask
+
+  // excitation phase, peaks, apply and pins
+  task automatic check_excitation(input bit running);
+    longint period;
+    bit pos_peak;
+    bit neg_peak;
+    bit apply_expected;
+    period = longint'(cfg.res_period);
+
+    if (exc_en !== logic'(prev_running)) begin
+      fail($sformatf("res_exc_en_o %b, expected %b", exc_en, prev_running));
+    end
+    if (!prev_running && exc !== 1'b0) fail("res_exc_o not 0 while the excitation is stopped");
+    if (prev_running && prev2_running && exc !== prev_exc && !prev_tick) begin
+      fail("res_exc_o changed outside the cycle after a tick");
+    end
+
+    if (!running) begin
+      exc_x = 0;
+    end else if (!prev_phase_running) begin
+      exc_x = 0;
+    end else if (prev_apply) begin
+      exc_x = period / 4;
+    end else begin
+      exc_x = (exc_x + 1 >= period) ? 0 : exc_x + 1;
+    end
+
+    pos_peak = running && exc_x == period / 4;
+    neg_peak = running && exc_x == period / 4 + period / 2;
+    apply_expected = pos_peak && cfg.res_commit_pending && !prev_apply;
+    if (rst_n === 1'b1 && cfg.res_apply !== apply_expected) begin
+      fail($sformatf(
+           "res_apply %b, expected %b (X %0d of %0d, pending %b)",
+           cfg.res_apply,
+           apply_expected,
+           exc_x,
+           period,
+           cfg.res_commit_pending
+           ));
+    end
+
+    // the apply cycle takes no stamp, the next cycle is the positive peak of the new set
+    if (cfg.res_apply === 1'b1) apply_count++;
+    if ((pos_peak && !apply_expected) || neg_peak) add_peak(neg_peak);
+
+    // host side of the apply: active words take the shadow values at the end of the cycle
+    if (verbose && cfg.res_apply === 1'b1) begin
+      $display("cycle %0d: apply, period %0d -> %0d, div %0d", cycle, tb_period, tb_period_shadow,
+               res.div);
+      for (int r = 0; r < 4; r++) begin
+        $display("cycle %0d:   resolver %0d OSR %0d D %0d -> OSR %0d D %0d", cycle, r,
+                 tb_set[r][RES_SET_OSR_LSB+:OSR_W], tb_set[r][RES_SET_DELAY_LSB+:RES_DELAY_W],
+                 tb_set_shadow[r][RES_SET_OSR_LSB+:OSR_W],
+                 tb_set_shadow[r][RES_SET_DELAY_LSB+:RES_DELAY_W]);
+      end
+    end
+    if (cfg.res_apply === 1'b1 || (tb_pending && cfg.res_on == '0 && prev_on == '0)) begin
+      tb_period = tb_period_shadow;
+      for (int r = 0; r < NUM_RES; r++) tb_set[r] = tb_set_shadow[r];
+      tb_pending = 1'b0;
+    end
+    prev_apply = (cfg.res_apply === 1'b1);
+
+    // mean of the bit stream against the sine, one excitation period at a time
+    if (running && exc_check) begin
+      if (exc_x == 0) begin
+        if (corr_count == period && cycle - corr_start == period && corr_ampl == cfg.res_ampl)
+          judge_excitation(period);
+        corr_sin   = 0.0;
+        corr_cos   = 0.0;
+        corr_count = 0;
+        corr_start = cycle;
+        corr_ampl  = cfg.res_ampl;
+      end
+      corr_sin += (exc === 1'b1 ? 1.0 : -1.0) * $sin(2.0 * RES_PI * real'(exc_x) / real'(period));
+      corr_cos += (exc === 1'b1 ? 1.0 : -1.0) * $cos(2.0 * RES_PI * real'(exc_x) / real'(period));
+      corr_count++;
+    end else begin
+      corr_count = 0;
+    end
+  endtask
+
+  task automatic judge_excitation(input longint period);
+    real a_sin;
+    real a_cos;
+    real ampl;
+    real expected;
+    real delay;
+    a_sin = 2.0 * corr_sin / real'(period);
+    a_cos = 2.0 * corr_cos / real'(period);
+    ampl = $sqrt(a_sin * a_sin + a_cos * a_cos);
+    expected = real'((corr_ampl > 16'h6666) ? 16'h6666 : corr_ampl) / 32768.0;
+    delay = $atan2(-a_cos, a_sin) / (2.0 * RES_PI) * real'(period);
+    exc_periods++;
+    if (res_abs(ampl - expected) > exc_ampl_err_max) exc_ampl_err_max = res_abs(ampl - expected);
+    if (exc_periods == 1 || delay < exc_delay_min) exc_delay_min = delay;
+    if (exc_periods == 1 || delay > exc_delay_max) exc_delay_max = delay;
+    if (res_abs(ampl - expected) > 0.02) begin
+      fail($sformatf(
+           "excitation amplitude %0.4f, expected %0.4f (AMPL 0x%04h)", ampl, expected, corr_ampl));
+    end
+    if (delay < -real'(bank_d) || delay > 4.0 * real'(bank_d) + 4.0) begin
+      fail($sformatf("excitation fundamental %0.1f cycles late", delay));
+    end
+  endtask
+
+  // bank decimations reaching their valid cycle enter the service model
+  task automatic check_arrivals();
+    int burst;
+    int rank;
+    bit settled_ahead;
+    burst = 0;
+    foreach (bank_queue[i]) if (bank_queue[i].cycle == cycle) burst++;
+    settled_ahead = 1'b0;
+    foreach (queue[i]) if (queue[i].sample.settled && !queue[i].optional) settled_ahead = 1'b1;
+    rank = 0;
+    for (int r = 0; r < NUM_RES; r++) begin
+      for (int i = 0; i < bank_queue.size(); i++) begin
+        if (bank_queue[i].r == r && bank_queue[i].cycle == cycle) begin
+          automatic queue_entry_t entry;
+          if (res.valid[r] !== 1'b1) fail($sformatf("bench: valid of resolver %0d not driven", r));
+          if (cfg.res_on[r]) begin
+            entry.r = r;
+            entry.arrival = cycle;
+            entry.sample = bank_queue[i].sample;
+            entry.optional = 1'b0;
+            entry.lone = !settled_ahead;
+            entry.burst = burst;
+            entry.rank = rank;
+            queue.push_back(entry);
+            if (entry.sample.settled) settled_ahead = 1'b1;
+            last_activity = cycle;
+          end
+          rank++;
+          bank_queue.delete(i);
+          break;
+        end
+      end
+    end
+  endtask
+
+  function automatic res_cfg_t cfg_of(input int r);
+    return res_cfg_unpack(
+        cfg.res_cfg[r][RES_CFG_KP],
+        cfg.res_cfg[r][RES_CFG_KI],
+        cfg.res_cfg[r][RES_CFG_MAG],
+        cfg.res_cfg[r][RES_CFG_DC],
+        cfg.res_cfg[r][RES_CFG_TRACK],
+        cfg.res_cfg[r][RES_CFG_ACQ],
+        cfg.res_cfg[r][RES_CFG_SPEED]
+    );
+  endfunction
+
+  // one tracking update on the interface
+  task automatic check_update();
+    int r;
+    int found;
+    int latency;
+    queue_entry_t entry;
+    res_result_t result;
+    res_cfg_t words;
+    longint age;
+    real diff;
+
+    if (res.update_valid !== 1'b1) return;
+    r = int'(res.update_res);
+    found = -1;
+    foreach (queue[i]) begin
+      if (found < 0 && queue[i].r == r && queue[i].sample.settled && queue[i].arrival < cycle)
+        found = i;
+    end
+    if (found < 0) begin
+      fail($sformatf("update of resolver %0d with no sample waiting", r));
+      return;
+    end
+    for (int i = 0; i < found; i++) begin
+      if (queue[i].sample.settled && !queue[i].optional) begin
+        fail($sformatf(
+             "update of resolver %0d (sample of cycle %0d) before the sample of resolver %0d of cycle %0d",
+             r,
+             queue[found].arrival,
+             queue[i].r,
+             queue[i].arrival
+             ));
+      end
+    end
+    entry = queue[found];
+    if (entry.optional && on_change[r] != cycle) begin
+      fail($sformatf(
+           "update of resolver %0d for its sample of cycle %0d, which it dropped when it turned off in cycle %0d",
+           r,
+           entry.arrival,
+           on_change[r]
+           ));
+    end
+    for (int i = 0; i < found; i++) if (!queue[i].sample.settled) serve_skip(queue[i]);
+    for (int i = found; i >= 0; i--) begin
+      if (i == found || !queue[i].sample.settled || queue[i].optional) queue.delete(i);
+    end
+    last_activity = cycle;
+
+    // latency from res.valid
+    latency = int'(cycle - entry.arrival);
+    if (latency > latency_max) latency_max = latency;
+    if (entry.lone) begin
+      lone_count++;
+      if (latency > lone_latency_max) lone_latency_max = latency;
+      if (latency > LONE_LIMIT) begin
+        fail($sformatf(
+             "lone update of resolver %0d took %0d cycles (limit %0d)", r, latency, LONE_LIMIT));
+      end
+    end
+    if (entry.burst == 4 && entry.rank == 3) begin
+      four_count++;
+      if (latency > four_latency_max) four_latency_max = latency;
+    end
+    if (latency > FOUR_LIMIT) begin
+      fail($sformatf("update of resolver %0d took %0d cycles (limit %0d)", r, latency, FOUR_LIMIT));
+    end
+
+    // model step from the unit's own state
+    words  = cfg_of(r);
+    result = res_step(st[r], entry.sample, words);
+    if (chan_change[r] >= entry.arrival) begin
+      result.uncertain = 1'b1;
+      result.reason = "channel fault changed while the sample was served";
+    end
+
+    // an update made while the channel fault is present carries CHANNEL and restarts the loop
+    if (res.channel_fault[r] === 1'b1) begin
+      result.bits[RES_FAULT_CHANNEL] = 1'b1;
+      res_restart(st[r]);
+      result.valid   = st[r].valid;
+      result.updates = st[r].updates;
+    end
+    last_dt[r] = result.dt;
+
+    age = cycle - entry.sample.stamp;
+    if (age > RES_AGE_MAX) age = RES_AGE_MAX;
+    if (longint'(res.update_age) != age) begin
+      fail($sformatf("resolver %0d: update_age %0d, expected %0d", r, res.update_age, age));
+    end
+
+    if (!result.uncertain) begin
+      compared++;
+      diff = res_abs(res_signed(real'(res.update_angle) - result.theta));
+      if (diff / 65536.0 > theta_err_max) theta_err_max = diff / 65536.0;
+      if (diff > RES_ANGLE_TOL) begin
+        fail($sformatf(
+             "resolver %0d: theta' 0x%08h, model 0x%08h (%0.2f LSB of 2^-16 turn%s)",
+             r,
+             res.update_angle,
+             longint'(result.theta) & 64'hFFFF_FFFF,
+             diff / 65536.0,
+             result.init ? ", initializing" : ""
+             ));
+      end
+      diff = res_abs(real'(res.update_speed) - result.omega);
+      if (diff / 256.0 > omega_err_max) omega_err_max = diff / 256.0;
+      if (diff > RES_SPEED_TOL || (result.init && res.update_speed != 0)) begin
+        fail($sformatf(
+             "resolver %0d: omega' %0d, model %0.1f (%0.2f LSB of 2^-32 turn per cycle%s)",
+             r,
+             res.update_speed,
+             result.omega,
+             diff / 256.0,
+             result.init ? ", initializing" : ""
+             ));
+      end
+    end else begin
+      uncertain_count++;
+      $display("cycle %0d: resolver %0d: update not judged (%s)", cycle, r, result.reason);
+    end
+    if (verbose) begin
+      $display(
+          "cycle %0d: update r%0d %s psi %0.0f M %0.0f dt %0d e %0.0f theta' 0x%08h omega' %0d bits 0x%02h valid %b updates %0d%s",
+          cycle, r, entry.sample.negative ? "neg" : "pos", result.psi, result.mag, result.dt,
+          result.error, res.update_angle, res.update_speed, result.bits, result.valid,
+          result.updates, result.init ? " init" : "");
+      $display("cycle %0d:   data sin %0d cos %0d, dc %0d %0d (%b)", cycle, entry.sample.data_sin,
+               entry.sample.data_cos, result.dc_sin, result.dc_cos, result.dc_checked);
+    end
+    res_take_state(st[r], res.update_angle, res.update_speed);
+
+    if (!result.uncertain) begin
+      if (result.bits != '0) push_event(r, result.bits, 1'b1);
+      latch_before[r] = (cycle >= latch_from[r]) ? latch_after[r] : latch_before[r];
+      latch_after[r]  = (result.bits != '0);
+      latch_from[r]   = cycle + 1;
+      if (result.valid != result.valid_before) valid_at_update[r] = result.updates;
+    end else begin
+      loose_until[r] = cycle + 1;
+      resync_at[r]   = cycle + 2;
+      loose_seen[r]  = '0;
+    end
+    model_bits_seen[r] |= result.bits;
+    if (result.dc_checked) begin
+      dc_word[r] = {dc_half(result.dc_cos), dc_half(result.dc_sin)};
+      if ((result.dc_sin >>> 8) > 32767 || (result.dc_sin >>> 8) < -32768) dc_saturated++;
+      if ((result.dc_cos >>> 8) > 32767 || (result.dc_cos >>> 8) < -32768) dc_saturated++;
+    end
+
+    status_zero[r] = 1'b0;
+    status_due[r].pending = 1'b1;
+    status_due[r].due = cycle + STATUS_DELAY;
+    status_due[r].angle = res.update_angle;
+    status_due[r].speed = res.update_speed;
+    status_due[r].result = result;
+    status_due[r].cfg = words;
+    last_negative[r] = entry.sample.negative;
+    last_latency[r] = latency;
+    if (res.channel_fault[r] === 1'b1 && prev_chan[r] !== 1'b1) chan_meets++;
+    upd_count[r]++;
+    total_updates++;
+    last_update_cycle[r] = cycle;
+  endtask
+
+  function automatic logic [15:0] dc_half(input longint dc);
+    longint value;
+    value = dc >>> 8;
+    if (value > 32767) value = 32767;
+    if (value < -32768) value = -32768;
+    return 16'(value);
+  endfunction
+
+  // a skip leaves the loop alone but breaks a positive and negative pair
+  function automatic void serve_skip(input queue_entry_t entry);
+    res_result_t result;
+    if (entry.optional || entry.sample.settled) return;
+    result = res_step(st[entry.r], entry.sample, cfg_of(entry.r));
+    skip_due[entry.r] = cycle + 1;
+  endfunction
+
+  // samples that were not served in time, and samples of resolvers that turned off
+  task automatic check_queue_age();
+    for (int i = 0; i < queue.size(); i++) begin
+      if (cycle - queue[i].arrival > FOUR_LIMIT) serve_skip(queue[i]);
+    end
+    for (int i = queue.size() - 1; i >= 0; i--) begin
+      if (cycle - queue[i].arrival > FOUR_LIMIT) begin
+        if (queue[i].sample.settled && !queue[i].optional) begin
+          fail($sformatf(
+               "sample of resolver %0d from cycle %0d not served", queue[i].r, queue[i].arrival));
+        end
+        queue.delete(i);
+      end
+    end
+  endtask
+
+  task automatic check_busy();
+    bit waiting;
+    waiting = 1'b0;
+    foreach (queue[i]) begin
+      if (queue[i].sample.settled && !queue[i].optional && queue[i].arrival < cycle) waiting = 1'b1;
+    end
+    if (waiting && pm.res_busy !== 1'b1) fail("res_busy low while a sample waits");
+    if (cycle <= busy_until && pm.res_busy !== 1'b1) begin
+      fail("res_busy low before the VALID cleared by the last turn-off and its event were clocked");
+    end
+    if (queue.size() == 0 && bank_queue.size() == 0 && cycle - last_activity > IDLE_CYCLES &&
+        pm.res_busy !== 1'b0) begin
+      fail("res_busy high with no sample for 60 cycles");
+    end
+  endtask
+
+  // VALID and evt_res_valid against the state the model reached by the cycle before
+  task automatic check_valid(input int r);
+    if (!started || cycle <= loose_until[r] + 1) return;
+    if (res.angle_valid[r] !== valid_expected[r]) begin
+      fail($sformatf(
+           "resolver %0d: angle_valid %b, expected %b", r, res.angle_valid[r], valid_expected[r]));
+    end
+    if (cfg.evt_res_valid[r] !== valid_event_expected[r]) begin
+      fail($sformatf(
+           "resolver %0d: evt_res_valid %b, expected %b (angle_valid %b)",
+           r,
+           cfg.evt_res_valid[r],
+           valid_event_expected[r],
+           res.angle_valid[r]
+           ));
+    end
+  endtask
+
+  // model VALID after every event of this cycle, shown from the next one
+  function automatic void take_valid(input int r);
+    if (rst_n !== 1'b1) begin
+      valid_event_expected[r] = 1'b0;
+      valid_expected[r] = 1'b0;
+    end else begin
+      valid_event_expected[r] = (st[r].valid != valid_expected[r]);
+      valid_expected[r] = st[r].valid;
+    end
+  endfunction
+
+  function automatic void push_event(input int r, input bit [RES_FAULT_W-1:0] bits,
+                                     input bit required);
+    evt_entry_t event_entry;
+    event_entry.r = r;
+    event_entry.from = cycle + 1;
+    event_entry.to = cycle + 1;
+    event_entry.bits = bits;
+    event_entry.seen = 1'b0;
+    event_entry.required = required;
+    evts.push_back(event_entry);
+  endfunction
+
+  // fault level, channel fault and evt_res_fault of one resolver
+  task automatic check_resolver(input int r, input bit reset_near);
+    bit on;
+    bit chan;
+    bit expected;
+    bit [RES_FAULT_W-1:0] seen;
+    bit [RES_FAULT_W-1:0] covered;
+    on   = cfg.res_on[r];
+    chan = res.channel_fault[r];
+    if (chan !== prev_chan[r]) chan_change[r] = cycle;
+    if (cfg.evt_res_valid[r] === 1'b1 && !reset_near) valid_events[r]++;
+
+    // channel fault: a check in every cycle, restarting the acquisition
+    if (rst_n === 1'b1 && on && chan) begin
+      if (!prev_chan[r] || !prev_on[r]) push_event(r, 8'(1 << RES_FAULT_CHANNEL), 1'b1);
+      res_restart(st[r]);
+      level_cycles[r]++;
+    end
+
+    // fault level
+    if (cycle > latch_from[r]) latch_before[r] = latch_after[r];
+    expected = on && (((cycle >= latch_from[r]) ? latch_after[r] : latch_before[r]) || chan);
+    if (rst_n === 1'b1 && started && cycle > loose_until[r]) begin
+      if (res.fault[r] !== expected) begin
+        fail($sformatf("resolver %0d: fault level %b, expected %b", r, res.fault[r], expected));
+      end
+    end
+    if (res.fault[r] === 1'b1 && !reset_near) level_cycles[r]++;
+
+    // evt_res_fault against the failing checks
+    seen = cfg.evt_res_fault[r];
+    if (seen != '0 && !reset_near) fault_events[r]++;
+    if (cycle <= loose_until[r]) loose_seen[r] |= seen;
+    covered = '0;
+    for (int i = evts.size() - 1; i >= 0; i--) begin
+      if (evts[i].r != r) continue;
+      if (cycle >= evts[i].from && cycle <= evts[i].to) begin
+        covered |= evts[i].bits;
+        if ((seen & evts[i].bits) == evts[i].bits) evts[i].seen = 1'b1;
+      end
+      if (cycle >= evts[i].to) begin
+        if (!evts[i].seen && evts[i].required) begin
+          fail($sformatf(
+               "resolver %0d: evt_res_fault 0x%02h missing (expected in cycle %0d, seen 0x%02h)",
+               r,
+               evts[i].bits,
+               evts[i].from,
+               seen
+               ));
+        end
+        evts.delete(i);
+      end
+    end
+    if (rst_n === 1'b1 && started && cycle > loose_until[r] && (seen & ~covered) != '0) begin
+      fail($sformatf("resolver %0d: evt_res_fault 0x%02h, expected bits 0x%02h", r, seen, covered));
+    end
+
+    // state of an update the model could not decide, taken from the unit
+    if (resync_at[r] == cycle) begin
+      if (loose_seen[r] != '0) begin
+        res_restart(st[r]);
+        latch_after[r] = 1'b1;
+      end else begin
+        st[r].init = 1'b0;
+        st[r].valid = res.angle_valid[r];
+        latch_after[r] = 1'b0;
+      end
+      latch_before[r] = latch_after[r];
+      latch_from[r] = cycle;
+      valid_expected[r] = res.angle_valid[r];
+    end
+  endtask
+
+  task automatic check_status(input int r, input bit reset_near);
+    sid_word_t words[RES_STATUS_WORDS];
+    sid_word_t flags_expected;
+    sid_word_t flags_mask;
+    res_result_t result;
+    real diff;
+    for (int w = 0; w < RES_STATUS_WORDS; w++) words[w] = cfg.res_status[r][w];
+
+    // live bits of RES_FLAGS
+    if (rst_n === 1'b1 && started && cycle > loose_until[r] + 1) begin
+      flags_expected = '0;
+      flags_expected[RES_FLAG_ON] = cfg.res_on[r];
+      flags_expected[RES_FLAG_VALID] = res.angle_valid[r];
+      flags_expected[RES_FLAG_ACQUIRING] = cfg.res_on[r] && !res.angle_valid[r];
+      flags_expected[RES_FLAG_FAULT] = res.fault[r];
+      flags_expected[RES_FLAG_NOW_LSB+RES_FAULT_CHANNEL] = cfg.res_on[r] && res.channel_fault[r];
+      flags_mask = '0;
+      flags_mask[RES_FLAG_ON] = 1'b1;
+      flags_mask[RES_FLAG_VALID] = 1'b1;
+      flags_mask[RES_FLAG_ACQUIRING] = 1'b1;
+      flags_mask[RES_FLAG_FAULT] = 1'b1;
+      if ((words[RES_ST_FLAGS] & flags_mask) !== (flags_expected & flags_mask) ||
+          (flags_expected[RES_FLAG_NOW_LSB+RES_FAULT_CHANNEL] &&
+           !words[RES_ST_FLAGS][RES_FLAG_NOW_LSB+RES_FAULT_CHANNEL])) begin
+        fail($sformatf(
+             "resolver %0d: RES_FLAGS 0x%08h, live bits expected 0x%08h",
+             r,
+             words[RES_ST_FLAGS],
+             flags_expected
+             ));
+      end
+    end
+
+    // zero after a core reset until the first update
+    if (status_zero[r] && started && !(rst_n !== 1'b1 && prev_rst_n === 1'b1) &&
+        !(res.update_valid === 1'b1 && res.update_res == r)) begin
+      flags_mask = ~(sid_word_t'(1) << RES_FLAG_ON | sid_word_t'(1) << RES_FLAG_VALID |
+                     sid_word_t'(1) << RES_FLAG_ACQUIRING | sid_word_t'(1) << RES_FLAG_FAULT |
+                     sid_word_t'(1) << (RES_FLAG_NOW_LSB + RES_FAULT_CHANNEL));
+      if (words[RES_ST_ANGLE] != 0 || words[RES_ST_SPEED] != 0 || words[RES_ST_PSI] != 0 ||
+          words[RES_ST_MAG] != 0 || words[RES_ST_ERROR] != 0 || words[RES_ST_DC] != 0 ||
+          (words[RES_ST_FLAGS] & flags_mask) != 0) begin
+        fail($sformatf("resolver %0d: status words not zero before the first update", r));
+        status_zero[r] = 1'b0;
+      end
+    end
+
+    // a served skip shows in SETTLED by the cycle after the next update or its time limit
+    if (skip_due[r] == cycle && !reset_near && words[RES_ST_FLAGS][RES_FLAG_SETTLED] !== 1'b0) begin
+      fail($sformatf("resolver %0d: RES_FLAGS.SETTLED not 0 after a skip", r));
+    end
+
+    if (!status_due[r].pending || status_due[r].due != cycle) return;
+    status_due[r].pending = 1'b0;
+    if (reset_near) return;
+    result = status_due[r].result;
+    if (words[RES_ST_ANGLE] !== sid_word_t'(status_due[r].angle)) begin
+      fail($sformatf(
+           "resolver %0d: RES_ANGLE 0x%08h, update_angle 0x%08h",
+           r,
+           words[RES_ST_ANGLE],
+           status_due[r].angle
+           ));
+    end
+    if (words[RES_ST_SPEED] !== sid_word_t'(status_due[r].speed)) begin
+      fail($sformatf(
+           "resolver %0d: RES_SPEED 0x%08h, update_speed 0x%08h",
+           r,
+           words[RES_ST_SPEED],
+           status_due[r].speed
+           ));
+    end
+    if (result.uncertain) return;
+
+    diff = res_abs(res_signed(real'(words[RES_ST_PSI]) - result.psi));
+    if (diff / 65536.0 > psi_err_max) psi_err_max = diff / 65536.0;
+    if (diff > RES_ANGLE_TOL) begin
+      fail($sformatf(
+           "resolver %0d: psi 0x%08h, model 0x%08h (%0.2f LSB of 2^-16 turn)",
+           r,
+           words[RES_ST_PSI],
+           longint'(result.psi) & 64'hFFFF_FFFF,
+           diff / 65536.0
+           ));
+    end
+    if (words[RES_ST_MAG][$bits(sid_word_t)-1:25] !== '0) begin
+      fail($sformatf("resolver %0d: RES_MAG_ST 0x%08h above bit 24", r, words[RES_ST_MAG]));
+    end
+    diff = res_abs(real'(words[RES_ST_MAG][24:0]) - result.mag);
+    if (diff / (result.mag / 4096.0 + 4.0) > mag_err_max)
+      mag_err_max = diff / (result.mag / 4096.0 + 4.0);
+    if (diff > result.mag / 4096.0 + 4.0) begin
+      fail($sformatf("resolver %0d: M %0d, model %0.1f", r, words[RES_ST_MAG][24:0], result.mag));
+    end
+    diff = res_abs(real'($signed(words[RES_ST_ERROR])) - result.error);
+    if (diff > RES_ANGLE_TOL || (result.init && words[RES_ST_ERROR] != 0)) begin
+      fail($sformatf(
+           "resolver %0d: e %0d, model %0.1f%s",
+           r,
+           $signed(
+               words[RES_ST_ERROR]
+           ),
+           result.error,
+           result.init ? " (initializing)" : ""
+           ));
+    end
+
+    flags_expected = '0;
+    flags_expected[RES_FLAG_ON] = cfg.res_on[r];
+    flags_expected[RES_FLAG_VALID] = res.angle_valid[r];
+    flags_expected[RES_FLAG_SETTLED] = 1'b1;
+    flags_expected[RES_FLAG_ACQUIRING] = cfg.res_on[r] && !res.angle_valid[r];
+    flags_expected[RES_FLAG_FAULT] = res.fault[r];
+    flags_expected[RES_FLAG_NOW_LSB+:RES_FAULT_W] = result.bits;
+    if (cfg.res_on[r] && res.channel_fault[r]) begin
+      flags_expected[RES_FLAG_NOW_LSB+RES_FAULT_CHANNEL] = 1'b1;
+    end
+    flags_expected[RES_FLAG_UPDATES_LSB+:16] = 16'(result.updates);
+    flags_mask = '1;
+    if (!cfg.res_on[r]) flags_mask[RES_FLAG_NOW_LSB+RES_FAULT_CHANNEL] = 1'b0;
+    if ((words[RES_ST_FLAGS] & flags_mask) !== (flags_expected & flags_mask)) begin
+      fail($sformatf(
+           "resolver %0d: RES_FLAGS 0x%08h, expected 0x%08h",
+           r,
+           words[RES_ST_FLAGS],
+           flags_expected & flags_mask
+           ));
+    end
+    if (verbose) $display("cycle %0d:   status r%0d dc 0x%08h", cycle, r, words[RES_ST_DC]);
+    if (words[RES_ST_DC] !== dc_word[r]) begin
+      fail($sformatf(
+           "resolver %0d: RES_DC_ST 0x%08h, expected 0x%08h%s",
+           r,
+           words[RES_ST_DC],
+           dc_word[r],
+           result.dc_checked ? "" : " (held from the last DC check)"
+           ));
+    end
+  endtask
+
+  task automatic monitor();
+    bit running_on;
+    bit running;
+    bit reset_near;
+    running_on = (rst_n === 1'b1) && (cfg.res_on != '0);
+    running = prev_running && (rst_n === 1'b1);
+    reset_near = (rst_n !== 1'b1) || (prev_rst_n !== 1'b1) || !started;
+    for (int r = 0; r < NUM_RES; r++) check_valid(r);
+
+    // a core reset empties the queue and restarts every resolver
+    if (rst_n !== 1'b1) begin
+      marks.delete();
+      queue.delete();
+      bank_queue.delete();
+      evts.delete();
+      tb_pending = 1'b0;
+      for (int r = 0; r < NUM_RES; r++) begin
+        model_reset_resolver(r);
+        status_zero[r] = 1'b1;
+        dc_word[r] = '0;
+      end
+    end
+
+    // turn-on and turn-off
+    if (rst_n === 1'b1 && cfg.res_on == '0 && prev_on != '0 && (prev_on & res.angle_valid) != '0)
+      busy_until = cycle + 1;
+    for (int r = 0; r < NUM_RES; r++) begin
+      if (cfg.res_on[r] != prev_on[r]) on_change[r] = cycle;
+      if (rst_n === 1'b1 && cfg.res_on[r] && !prev_on[r]) model_reset_resolver(r);
+      if (rst_n === 1'b1 && !cfg.res_on[r] && prev_on[r]) begin
+        model_reset_resolver(r);
+        foreach (marks[i]) if (marks[i].r == r) marks[i].optional = 1'b1;
+        foreach (queue[i]) if (queue[i].r == r) queue[i].optional = 1'b1;
+      end
+    end
+
+    if (started) check_excitation(running);
+
+    if (rst_n === 1'b1) begin
+      check_marks();
+      check_arrivals();
+      check_update();
+      check_queue_age();
+      if (!reset_near) check_busy();
+    end else if (prev_rst_n !== 1'b1 && started) begin
+      if (res.update_valid !== 1'b0 || res.mark !== '0) fail("update or mark after the reset edge");
+      if (cfg.res_apply !== 1'b0) fail("res_apply after the reset edge");
+    end
+
+    for (int r = 0; r < NUM_RES; r++) begin
+      check_resolver(r, reset_near);
+      check_status(r, reset_near);
+    end
+
+    for (int r = 0; r < NUM_RES; r++) take_valid(r);
+
+    // RES_STATE
+    if (rst_n === 1'b1 && started) begin
+      if (cfg.res_state[RES_STATE_ON_LSB+:NUM_RES] !== cfg.res_on ||
+          cfg.res_state[RES_STATE_VALID_LSB+:NUM_RES] !== res.angle_valid ||
+          cfg.res_state[$bits(
+              sid_word_t
+          )-1:RES_STATE_RUNNING+1] !== '0 || cfg.res_state[RES_STATE_RUNNING] !== running) begin
+        fail($sformatf(
+             "res_state 0x%05h, expected ON %02h VALID %02h RUNNING %b",
+             cfg.res_state,
+             cfg.res_on,
+             res.angle_valid,
+             running
+             ));
+      end
+    end
+
+    if (cycle >= trace_from && cycle <= trace_to) begin
+      $display(
+          "cycle %0d: on %02h av %02h evt_valid %02h fault %02h evt0 %02h upd %b/%0d busy %b mark %02h valid %02h apply %b exc %b/%b state %05h",
+          cycle, cfg.res_on, res.angle_valid, cfg.evt_res_valid, res.fault, cfg.evt_res_fault[0],
+          res.update_valid, res.update_res, pm.res_busy, res.mark, res.valid, cfg.res_apply,
+          exc_en, exc, cfg.res_state);
+    end
+    prev3_rst_n = prev2_rst_n;
+    prev2_rst_n = prev_rst_n;
+    prev_rst_n = rst_n;
+    prev_on = (rst_n === 1'b1) ? cfg.res_on : '0;
+    prev_chan = res.channel_fault;
+    prev_av = res.angle_valid;
+    prev_fault = res.fault;
+    prev2_running = prev_running;
+    prev_running = running_on;
+    prev_phase_running = running;
+    started = 1'b1;
+    prev_exc = exc;
+    prev_tick = res.tick;
+  endtask
+
+  always @(posedge clk) begin
+    monitor();
+    cycle++;
+    if (cycle >= watchdog_limit) begin
+      $display("TEST FAILED %s (watchdog at cycle %0d, %0d updates, %0d errors)", test_name, cycle,
+               total_updates, errors);
+      $error("watchdog");
+      $finish;
+    end
+    ->monitor_done;
+  end
+
+  // test helpers; the tests read the unit only through the values the monitor sampled, because
+  // they resume in the clock edge's time step, where a simulator may already show the new values
+  task automatic wait_cycles(input longint count);
+    repeat (count) @(monitor_done);
+  endtask
+
+  function automatic sid_word_t set_word(input int osr, input int delay);
+    sid_word_t word;
+    word = '0;
+    word[RES_SET_OSR_LSB+:OSR_W] = OSR_W'(osr);
+    word[RES_SET_DELAY_LSB+:RES_DELAY_W] = RES_DELAY_W'(delay);
+    return word;
+  endfunction
+
+  function automatic sid_word_t track_word(input int err_limit, input int valid_count);
+    return {8'd0, 8'(valid_count), 16'(err_limit)};
+  endfunction
+
+  task automatic core_reset(input int length);
+    tb_rst_n = 1'b0;
+    wait_cycles(length);
+    tb_rst_n = 1'b1;
+    wait_cycles(1);
+  endtask
+
+  // idle bench, every resolver off, steady sources
+  task automatic setup(input int period, input int div);
+    tb_on = '0;
+    tb_div = div;
+    tb_period = RES_PERIOD_W'(period);
+    tb_period_shadow = RES_PERIOD_W'(period);
+    tb_ampl = 16'h4000;
+    tb_pending = 1'b0;
+    tb_channel_fault = '0;
+    for (int r = 0; r < NUM_RES; r++) begin
+      tb_set[r] = set_word(64, 500 + 300 * r);
+      tb_set_shadow[r] = tb_set[r];
+      tb_cfg[r][RES_CFG_KP] = {11'd0, 5'd0, 16'h8000};
+      tb_cfg[r][RES_CFG_KI] = {11'd0, 5'd6, 16'h8000};
+      tb_cfg[r][RES_CFG_MAG] = {16'h2000, 16'h0040};
+      tb_cfg[r][RES_CFG_DC] = 32'(16'h0100) | (32'd1 << RES_DC_RAIL_CHECK);
+      tb_cfg[r][RES_CFG_TRACK] = track_word(16'h0800, 3);
+      tb_cfg[r][RES_CFG_ACQ] = '0;
+      tb_cfg[r][RES_CFG_SPEED] = 32'h7FFF_FFFF;
+      tb_cfg[r][RES_CFG_SPEED+1] = '0;
+      src_angle[r] = 0.1 + 0.17 * r;
+      src_speed[r] = (r % 2 == 0) ? 4.0e-7 : -3.0e-7;
+      src_ampl[r] = 1048576.0;
+      src_dc_sin[r] = 0;
+      src_dc_cos[r] = 0;
+      src_settled[r] = 1'b1;
+      src_rail[r] = 2'b00;
+      src_random[r] = 1'b0;
+    end
+    core_reset(4);
+  endtask
+
+  task automatic commit_set(input int period);
+    tb_period_shadow = RES_PERIOD_W'(period);
+    tb_pending = 1'b1;
+    while (tb_pending) wait_cycles(1);
+  endtask
+
+  task automatic wait_updates(input int r, input longint count, input longint limit);
+    longint target;
+    longint start;
+    target = upd_count[r] + count;
+    start  = cycle;
+    while (upd_count[r] < target && cycle - start < limit) wait_cycles(1);
+    if (upd_count[r] < target) fail($sformatf("resolver %0d: no update for %0d cycles", r, limit));
+  endtask
+
+  // after the update of a negative peak, so that the next samples are made with the new source
+  // and a change of the source does not fall between the two peaks of a DC check
+  task automatic after_update(input int r);
+    wait_updates(r, 1, 200_000);
+    if (!last_negative[r]) wait_updates(r, 1, 200_000);
+    wait_cycles(2);
+  endtask
+
+  task automatic wait_valid(input int r, input bit value, input longint limit);
+    longint start;
+    start = cycle;
+    while (prev_av[r] !== value && cycle - start < limit) wait_cycles(1);
+    if (prev_av[r] !== value) begin
+      fail($sformatf("resolver %0d: VALID not %b after %0d cycles", r, value, limit));
+    end
+  endtask
+
+  // a fault condition on a valid resolver: the bit comes at an update, the loop restarts and
+  // reacquires once the condition is gone
+  task automatic expect_fault(input int r, input int bit_index, input string name);
+    longint events_before;
+    events_before = fault_events[r];
+    model_bits_seen[r] = '0;
+    wait_updates(r, 3, 400_000);
+    wait_cycles(3);
+    if (!model_bits_seen[r][bit_index])
+      fail($sformatf("%s: the injected condition raised no %s", name, name));
+    if (fault_events[r] == events_before) fail($sformatf("%s: no evt_res_fault", name));
+    $display("%s: fault bits 0x%02h raised on resolver %0d", name, model_bits_seen[r], r);
+  endtask
+
+  task automatic expect_no_fault(input int r, input int bit_index, input string name);
+    longint events_before;
+    events_before = fault_events[r];
+    model_bits_seen[r] = '0;
+    wait_updates(r, 4, 400_000);
+    wait_cycles(3);
+    if (model_bits_seen[r][bit_index] || fault_events[r] != events_before) begin
+      fail($sformatf(
+           "%s with its limit 0: fault raised (model bits 0x%02h, %0d events)",
+           name,
+           model_bits_seen[r],
+           fault_events[r] - events_before
+           ));
+    end
+  endtask
+
+  task automatic reacquire(input int r);
+    wait_valid(r, 1'b1, 400_000);
+    wait_updates(r, 1, 200_000);
+  endtask
+
+  // tests
+  task automatic test_track_random();
+    longint target;
+    int next_commit;
+    target = 10000;
+    void'($value$plusargs("updates=%d", target));
+    setup(20000, 20);
+    for (int r = 0; r < 4; r++) begin
+      tb_cfg[r][RES_CFG_MAG] = '0;
+      tb_cfg[r][RES_CFG_DC] = '0;
+      tb_cfg[r][RES_CFG_TRACK] = track_word(16'hFFFF, $urandom_range(4, 1));
+      tb_cfg[r][RES_CFG_SPEED] = '0;
+      tb_set[r] = set_word($urandom_range(256, 16), $urandom_range(4999));
+      tb_set_shadow[r] = tb_set[r];
+      src_random[r] = 1'b1;
+      src_angle[r] = urand();
+      src_speed[r] = 0.0;
+    end
+    tb_on = 4'b1111;
+    next_commit = 40;
+    while (total_updates < target) begin
+      wait_cycles(500);
+      if (total_updates >= next_commit) begin
+        automatic int period = 2 * $urandom_range(12000, 10000);
+        next_commit += 40 + $urandom_range(40);
+        tb_div = $urandom_range(26, 16);
+        for (int r = 0; r < 4; r++) begin
+          tb_set_shadow[r] = set_word($urandom_range(256, 16), $urandom_range(period / 4 - 1));
+        end
+        commit_set(period);
+      end
+    end
+    $display("rdc_track_random: %0d updates, %0d judged, %0d not judged, %0d applies",
+             total_updates, compared, uncertain_count, apply_count);
+    $display("rdc_track_random: %0d stamps skipped because a mark of the old set was still due",
+             stamp_skips);
+    $display("rdc_track_random: largest psi error %0.3f LSB of 2^-16 turn (limit 2)", psi_err_max);
+    $display("rdc_track_random: largest theta' error %0.3f LSB of 2^-16 turn (limit 2)",
+             theta_err_max);
+    $display("rdc_track_random: largest omega' error %0.3f LSB of 2^-32 turn per cycle (limit 2)",
+             omega_err_max);
+    $display("rdc_track_random: largest M error %0.3f of its tolerance M/4096 + 4", mag_err_max);
+    if (compared < target * 8 / 10) fail("fewer than 80% of the updates judged");
+  endtask
+
+  task automatic test_acquire();
+    longint valid_before;
+    setup(20000, 20);
+    tb_cfg[0][RES_CFG_TRACK] = track_word(16'h0400, 5);
+    src_speed[0] = 2.0e-7;
+    src_speed[1] = -2.0e-7;
+    tb_on = 8'b0000_0001;
+
+    // first update initializes, VALID at the fifth good update
+    wait_valid(0, 1'b1, 200_000);
+    wait_cycles(2);
+    $display("rdc_acquire: VALID after %0d updates (VALID_COUNT 5)", upd_count[0]);
+    if (upd_count[0] != 5) fail($sformatf("VALID after %0d updates, expected 5", upd_count[0]));
+    if (valid_events[0] != 1)
+      fail($sformatf("%0d evt_res_valid pulses, expected 1", valid_events[0]));
+
+    // a bad update during acquisition breaks the run without a fault
+    tb_on = '0;
+    wait_cycles(3);
+    if (prev_av[0] !== 1'b0) fail("VALID kept after turn-off");
+    if (fault_events[0] != 0) fail("turn-off raised a fault");
+    tb_cfg[0][RES_CFG_TRACK] = track_word(16'h0400, 6);
+    valid_before = upd_count[0];
+    tb_on = 8'b0000_0001;
+    wait_updates(0, 2, 100_000);
+    wait_cycles(2);
+    model_bits_seen[0] = '0;
+    src_angle[0] += 0.025;
+    wait_valid(0, 1'b1, 400_000);
+    $display("rdc_acquire: VALID at update %0d after a broken run (model %0d)",
+             upd_count[0] - valid_before, valid_at_update[0]);
+    if (fault_events[0] != 0) fail("a bad update during acquisition raised a fault");
+
+    // acquisition time-out
+    tb_on = '0;
+    wait_cycles(3);
+    tb_cfg[0][RES_CFG_TRACK] = track_word(16'h0400, 8);
+    tb_cfg[0][RES_CFG_ACQ] = 32'd4;
+    tb_on = 8'b0000_0001;
+    model_bits_seen[0] = '0;
+    wait_updates(0, 9, 400_000);
+    if (!model_bits_seen[0][RES_FAULT_ACQ]) fail("no ACQ fault expected by the model");
+    $display("rdc_acquire: %0d fault events with ACQ_LIMIT 4 and VALID_COUNT 8 in 9 updates",
+             fault_events[0]);
+    if (fault_events[0] != 2)
+      fail($sformatf("%0d ACQ faults in 9 updates, expected 2", fault_events[0]));
+    tb_cfg[0][RES_CFG_ACQ] = '0;
+    wait_valid(0, 1'b1, 400_000);
+
+    // apply keeps the state; the resolver turns, so a restart would show in theta'
+    wait_cycles(3);
+    valid_before = valid_events[0];
+    if (verbose)
+      $display(
+          "cycle %0d: apply phase starts, %0d VALID events, av %b", cycle, valid_before, prev_av[0]
+      );
+    for (int r = 0; r < NUM_RES; r++) tb_set_shadow[r] = set_word(50, 1500);
+    commit_set(24000);
+    wait_updates(0, 6, 400_000);
+    if (valid_events[0] != valid_before || prev_av[0] !== 1'b1) fail("apply changed VALID");
+    for (int r = 0; r < NUM_RES; r++) tb_set_shadow[r] = set_word(100, 300);
+    commit_set(20000);
+    wait_updates(0, 4, 400_000);
+    if (valid_events[0] != valid_before || prev_av[0] !== 1'b1) fail("apply changed VALID");
+    $display("rdc_acquire: %0d applies, %0d stamps skipped", apply_count, stamp_skips);
+
+    // turn-off clears VALID with no fault, the host applies while nothing is on
+    valid_before = fault_events[0];
+    tb_on = '0;
+    wait_cycles(3);
+    if (prev_av[0] !== 1'b0 || fault_events[0] != valid_before) fail("turn-off");
+    for (int r = 0; r < NUM_RES; r++) tb_set_shadow[r] = set_word(64, 700);
+    commit_set(30000);
+    tb_on = 8'b0000_0010;
+    wait_valid(1, 1'b1, 400_000);
+    wait_updates(1, 3, 400_000);
+    $display("rdc_acquire: evt_res_valid pulses %0d, fault events %0d",
+             valid_events[0] + valid_events[1], fault_events[0] + fault_events[1]);
+  endtask
+
+  task automatic test_checks();
+    longint events_before;
+    setup(20000, 20);
+    tb_cfg[0][RES_CFG_MAG] = {16'h2000, 16'h0040};
+    tb_on = 8'b0000_0011;
+    reacquire(0);
+
+    // magnitude
+    after_update(0);
+    src_ampl[0] = 8192.0;
+    expect_fault(0, RES_FAULT_MAG_LOW, "MAG_LOW");
+    src_ampl[0] = 1048576.0;
+    reacquire(0);
+    after_update(0);
+    src_ampl[0] = 4194304.0;
+    expect_fault(0, RES_FAULT_MAG_HIGH, "MAG_HIGH");
+    src_ampl[0] = 1048576.0;
+    reacquire(0);
+
+    // rail, either channel
+    after_update(0);
+    src_rail[0] = 2'b01;
+    expect_fault(0, RES_FAULT_RAIL, "RAIL");
+    src_rail[0] = 2'b00;
+    reacquire(0);
+    after_update(0);
+    src_rail[0] = 2'b10;
+    expect_fault(0, RES_FAULT_RAIL, "RAIL");
+    src_rail[0] = 2'b00;
+    reacquire(0);
+
+    // DC level of a positive and negative pair, sine up and cosine down
+    after_update(0);
+    src_dc_sin[0] = 100000;
+    expect_fault(0, RES_FAULT_DC, "DC");
+    src_dc_sin[0] = 0;
+    reacquire(0);
+    after_update(0);
+    src_dc_cos[0] = -110000;
+    expect_fault(0, RES_FAULT_DC, "DC");
+    src_dc_cos[0] = 0;
+    reacquire(0);
+
+    // a level past the range of RES_DC_ST, which saturates
+    after_update(0);
+    src_dc_sin[0] = 9_000_000;
+    expect_fault(0, RES_FAULT_DC, "DC");
+    src_dc_sin[0] = 0;
+    reacquire(0);
+    if (dc_saturated == 0) fail("DC: no saturated RES_DC_ST half");
+
+    // tracking error once valid
+    after_update(0);
+    src_angle[0] += 0.25;
+    expect_fault(0, RES_FAULT_TRACK, "TRACK");
+    reacquire(0);
+
+    // speed
+    after_update(0);
+    tb_cfg[0][RES_CFG_SPEED] = 32'd1000;
+    expect_fault(0, RES_FAULT_SPEED, "SPEED");
+    tb_cfg[0][RES_CFG_SPEED] = 32'h7FFF_FFFF;
+    reacquire(0);
+
+    // acquisition time-out
+    tb_cfg[0][RES_CFG_TRACK] = track_word(16'h0800, 20);
+    tb_cfg[0][RES_CFG_ACQ]   = 32'd2;
+    after_update(0);
+    src_angle[0] += 0.25;
+    expect_fault(0, RES_FAULT_TRACK, "TRACK");
+    expect_fault(0, RES_FAULT_ACQ, "ACQ");
+    tb_cfg[0][RES_CFG_ACQ]   = '0;
+    tb_cfg[0][RES_CFG_TRACK] = track_word(16'h0800, 3);
+    reacquire(0);
+
+    // channel fault as a level between two updates
+    after_update(0);
+    wait_cycles(100);
+    tb_channel_fault[0] = 1'b1;
+    wait_cycles(300);
+    tb_channel_fault[0] = 1'b0;
+    wait_cycles(10);
+    if (prev_av[0] !== 1'b0) fail("CHANNEL: VALID kept");
+    reacquire(0);
+    if (prev_av[1] !== 1'b1) fail("resolver 1 lost VALID by the faults of resolver 0");
+
+    // channel fault held over two updates, each of which carries CHANNEL and initializes the loop
+    after_update(0);
+    wait_cycles(100);
+    tb_channel_fault[0] = 1'b1;
+    model_bits_seen[0]  = '0;
+    wait_updates(0, 2, 400_000);
+    wait_cycles(3);
+    tb_channel_fault[0] = 1'b0;
+    if (!model_bits_seen[0][RES_FAULT_CHANNEL]) fail("CHANNEL: no update under the channel fault");
+    reacquire(0);
+
+    // channel fault rising in the cycle of an update, timed by the latency of the update before
+    after_update(0);
+    begin
+      automatic longint arrival = -1;
+      automatic longint meets_before = chan_meets;
+      while (arrival < 0) begin
+        foreach (bank_queue[i]) if (bank_queue[i].r == 0) arrival = bank_queue[i].cycle;
+        if (arrival < 0) wait_cycles(1);
+      end
+      while (cycle < arrival + last_latency[0]) wait_cycles(1);
+      tb_channel_fault[0] = 1'b1;
+      wait_cycles(20);
+      tb_channel_fault[0] = 1'b0;
+      if (chan_meets == meets_before) fail("CHANNEL: the fault did not rise in the update cycle");
+    end
+    reacquire(0);
+
+    // a limit of 0 disables its check
+    tb_cfg[0][RES_CFG_MAG] = {16'h0000, 16'h0000};
+    after_update(0);
+    src_ampl[0] = 4194304.0;
+    expect_no_fault(0, RES_FAULT_MAG_HIGH, "MAG_HIGH");
+    src_ampl[0] = 5000.0;
+    expect_no_fault(0, RES_FAULT_MAG_LOW, "MAG_LOW");
+    src_ampl[0] = 1048576.0;
+    tb_cfg[0][RES_CFG_DC] = 32'(16'h0000) | (32'd0 << RES_DC_RAIL_CHECK);
+    tb_cfg[0][RES_CFG_TRACK] = track_word(16'h2000, 3);
+    after_update(0);
+    src_rail[0]   = 2'b11;
+    src_dc_sin[0] = 200000;
+    expect_no_fault(0, RES_FAULT_DC, "DC and RAIL_CHECK");
+    src_rail[0] = 2'b00;
+    src_dc_sin[0] = 0;
+    tb_cfg[0][RES_CFG_TRACK] = track_word(16'h0800, 3);
+    tb_cfg[0][RES_CFG_SPEED] = '0;
+    after_update(0);
+    expect_no_fault(0, RES_FAULT_SPEED, "SPEED");
+    tb_cfg[0][RES_CFG_TRACK] = track_word(16'h0000, 3);
+    after_update(0);
+    src_angle[0] += 0.25;
+    expect_no_fault(0, RES_FAULT_TRACK, "TRACK");
+    if (prev_av[0] !== 1'b1) fail("TRACK with its limit 0: VALID lost");
+
+    // a channel fault already present at the turn-on and after a core reset counts as rising
+    tb_on = 8'b0000_0010;
+    wait_cycles(5);
+    tb_channel_fault[0] = 1'b1;
+    wait_cycles(5);
+    events_before = fault_events[0];
+    tb_on = 8'b0000_0011;
+    wait_cycles(5);
+    if (fault_events[0] != events_before + 1) fail("CHANNEL: no event at the turn-on");
+    core_reset(2);
+    wait_cycles(5);
+    if (fault_events[0] != events_before + 2) fail("CHANNEL: no event after the core reset");
+    tb_channel_fault[0] = 1'b0;
+    reacquire(0);
+
+    // turn-off with the fault level latched: an off resolver has no fault level
+    after_update(0);
+    src_ampl[0] = 8192.0;
+    tb_cfg[0][RES_CFG_MAG] = {16'h2000, 16'h0040};
+    wait_updates(0, 1, 400_000);
+    wait_cycles(5);
+    if (prev_fault[0] !== 1'b1) fail("MAG_LOW: no fault level before the turn-off");
+    tb_on = 8'b0000_0010;
+    wait_cycles(5);
+    src_ampl[0] = 1048576.0;
+    tb_on = 8'b0000_0011;
+    reacquire(0);
+
+    $display(
+        "rdc_checks: fault events %0d on resolver 0, %0d on resolver 1; fault level %0d cycles",
+        fault_events[0], fault_events[1], level_cycles[0]);
+    $display(
+        "rdc_checks: %0d saturated halves of RES_DC_ST, %0d updates in the cycle a channel fault rose",
+        dc_saturated, chan_meets);
+    if (fault_events[1] != 0) fail("resolver 1 raised faults");
+  endtask
+
+  task automatic test_queue();
+    longint count_before;
+    setup(20000, 20);
+    for (int r = 0; r < 4; r++) begin
+      tb_set[r] = set_word(64, 100 + 1000 * r);
+      tb_set_shadow[r] = tb_set[r];
+    end
+    tb_on = 8'b0000_1111;
+    wait_updates(3, 8, 400_000);
+    $display("rdc_queue: lone update latency max %0d cycles over %0d updates (limit %0d)",
+             lone_latency_max, lone_count, LONE_LIMIT);
+    if (lone_count < 20) fail("too few lone updates");
+
+    // four coincident marks
+    for (int r = 0; r < 4; r++) tb_set_shadow[r] = set_word(64, 1000);
+    commit_set(20000);
+    wait_updates(3, 8, 400_000);
+    $display(
+        "rdc_queue: last of four coincident updates max %0d cycles over %0d bursts (limit %0d)",
+        four_latency_max, four_count, FOUR_LIMIT);
+    if (four_count < 6) fail("too few bursts of four");
+
+    // resolver 3 turns off while its sample waits behind three others
+    while (queue.size() < 4) wait_cycles(1);
+    tb_on = 8'b0000_0111;
+    count_before = upd_count[3];
+    wait_cycles(400);
+    if (upd_count[3] != count_before) fail("resolver 3 updated after it turned off");
+    if (queue.size() != 0) fail("samples left in the queue");
+    tb_on = 8'b0000_1111;
+    wait_updates(3, 6, 400_000);
+    $display("rdc_queue: largest latency %0d cycles, %0d updates", latency_max, total_updates);
+  endtask
+
+  task automatic test_skip();
+    longint skip_bursts;
+    int lone_before;
+    setup(20000, 20);
+    for (int r = 0; r < 4; r++) begin
+      tb_set[r] = set_word(64, 1000);
+      tb_set_shadow[r] = tb_set[r];
+    end
+    tb_on = 8'b0000_1111;
+    for (int r = 0; r < 4; r++) reacquire(r);
+
+    // three skips ahead of resolver 3 cost no time
+    after_update(3);
+    lone_before = lone_count;
+    for (int r = 0; r < 3; r++) src_settled[r] = 1'b0;
+    wait_updates(3, 4, 400_000);
+    $display(
+        "rdc_skip: resolver 3 behind three skips: %0d lone updates, latency max %0d (limit %0d)",
+        lone_count - lone_before, lone_latency_max, LONE_LIMIT);
+    if (lone_count - lone_before < 3) fail("the updates behind skips waited for them");
+
+    // a run of skips, dt spans them
+    for (int r = 0; r < 3; r++) src_settled[r] = 1'b1;
+    after_update(0);
+    src_settled[0] = 1'b0;
+    wait_updates(3, 4, 400_000);
+    src_settled[0] = 1'b1;
+    wait_updates(0, 1, 400_000);
+    wait_cycles(1);
+    $display("rdc_skip: dt of the update after the skips %0d cycles (period 20000)", last_dt[0]);
+    if (last_dt[0] < 20000) fail("the update after the skips did not span them");
+    if (prev_av !== 8'b0000_1111) fail("skips changed VALID");
+    for (int r = 0; r < 4; r++) if (fault_events[r] != 0) fail("skips raised a fault");
+  endtask
+
+  // one apply that moves D from old_delay to new_delay, and the stamps it should cost
+  task automatic shorten_delay(input int new_delay, input longint skips);
+    longint skips_before;
+    skips_before = stamp_skips;
+    for (int r = 0; r < NUM_RES; r++) tb_set_shadow[r] = set_word(200, new_delay);
+    commit_set(24000);
+    wait_updates(0, 3, 200_000);
+    $display("rdc_stamp_meet: D %0d, %0d stamps skipped (expected %0d)", new_delay,
+             stamp_skips - skips_before, skips);
+    if (stamp_skips - skips_before != skips) fail("stamp skips after the apply");
+    if (prev_av[0] !== 1'b1) fail("the apply or the skipped stamp cleared VALID");
+  endtask
+
+  // 3 x OSR x DIV equals the period, so every mark comes in the cycle of the next stamp; after an
+  // apply that shortens D by two the new stamp comes one cycle before the due mark, by one it
+  // comes in the mark's own cycle
+  task automatic test_stamp_meet();
+    setup(24000, 40);
+    for (int r = 0; r < NUM_RES; r++) begin
+      tb_set[r] = set_word(200, 1000);
+      tb_set_shadow[r] = tb_set[r];
+    end
+    tb_on = 8'b0000_0001;
+    reacquire(0);
+    shorten_delay(998, 1);
+    shorten_delay(997, 0);
+    shorten_delay(995, 1);
+    shorten_delay(995, 0);
+    shorten_delay(1000, 0);
+    if (fault_events[0] != 0) fail("the skipped stamps raised a fault");
+  endtask
+
+  task automatic test_reset();
+    setup(20000, 20);
+    for (int r = 0; r < 4; r++) begin
+      tb_set[r] = set_word(64, 1000);
+      tb_set_shadow[r] = tb_set[r];
+    end
+
+    // excitation while running, amplitude and the clamp
+    exc_check = 1'b1;
+    tb_on = 8'b0000_0001;
+    wait_cycles(5 * 20000);
+    tb_ampl = 16'hFFFF;
+    wait_cycles(5 * 20000);
+    exc_check = 1'b0;
+    $display(
+        "rdc_reset: %0d excitation periods judged, amplitude error max %0.4f of full scale (limit 0.02), fundamental %0.1f to %0.1f cycles late",
+        exc_periods, exc_ampl_err_max, exc_delay_min, exc_delay_max);
+    if (exc_periods < 6) fail("too few excitation periods judged");
+    tb_ampl = 16'h4000;
+
+    // core reset in mid-traffic
+    tb_on   = 8'b0000_1111;
+    for (int r = 0; r < 4; r++) reacquire(r);
+    while (queue.size() < 3) wait_cycles(1);
+    wait_cycles(5);
+    core_reset(3);
+    for (int r = 0; r < 4; r++) reacquire(r);
+
+    // core reset while nothing waits
+    wait_cycles(3000);
+    core_reset(1);
+    for (int r = 0; r < 4; r++) reacquire(r);
+
+    // every resolver off stops the pins, on again restarts them
+    tb_on = '0;
+    wait_cycles(50_000);
+    tb_on = 8'b0000_0100;
+    reacquire(2);
+    tb_on = '0;
+    wait_cycles(20);
+    core_reset(5);
+    wait_cycles(100);
+    $display("rdc_reset: %0d updates, %0d fault events", total_updates,
+             fault_events[0] + fault_events[1] + fault_events[2] + fault_events[3]);
+  endtask
+
+  initial begin
+    int seed;
+    errors = 0;
+    cycle = 0;
+    total_updates = 0;
+    last_activity = 0;
+    prev_rst_n = 1'b0;
+    prev2_rst_n = 1'b0;
+    prev3_rst_n = 1'b0;
+    prev_on = '0;
+    prev_chan = '0;
+    prev_av = '0;
+    prev_fault = '0;
+    prev_running = 1'b0;
+    prev2_running = 1'b0;
+    prev_phase_running = 1'b0;
+    started = 1'b0;
+    verbose = $test$plusargs("verbose");
+    trace_from = -1;
+    trace_to = -1;
+    void'($value$plusargs("trace_from=%d", trace_from));
+    void'($value$plusargs("trace_to=%d", trace_to));
+    prev_apply = 1'b0;
+    prev_exc = 1'b0;
+    prev_tick = 1'b0;
+    exc_x = 0;
+    apply_count = 0;
+    stamp_skips = 0;
+    chan_meets = 0;
+    dc_saturated = 0;
+    busy_until = -1;
+    uncertain_count = 0;
+    compared = 0;
+    psi_err_max = 0.0;
+    theta_err_max = 0.0;
+    omega_err_max = 0.0;
+    mag_err_max = 0.0;
+    lone_latency_max = 0;
+    lone_count = 0;
+    four_latency_max = 0;
+    four_count = 0;
+    latency_max = 0;
+    exc_ampl_err_max = 0.0;
+    exc_delay_min = 0.0;
+    exc_delay_max = 0.0;
+    corr_sin = 0.0;
+    corr_cos = 0.0;
+    corr_start = 0;
+    corr_ampl = '0;
+    exc_check = 1'b0;
+    exc_periods = 0;
+    corr_count = 0;
+    bank_k = 0;
+    bank_d = DIV_MIN;
+    rst_n = 1'b0;
+    tb_rst_n = 1'b0;
+    for (int r = 0; r < NUM_RES; r++) begin
+      upd_count[r] = 0;
+      last_update_cycle[r] = 0;
+      last_dt[r] = 0;
+      last_negative[r] = 1'b0;
+      last_latency[r] = 0;
+      model_bits_seen[r] = '0;
+      valid_at_update[r] = 0;
+      mark_count[r] = 0;
+      loose_seen[r] = '0;
+      status_zero[r] = 1'b0;
+      fault_events[r] = 0;
+      valid_events[r] = 0;
+      level_cycles[r] = 0;
+      loose_until[r] = -1;
+      resync_at[r] = -1;
+      valid_expected[r] = 1'b0;
+      valid_event_expected[r] = 1'b0;
+      dc_word[r] = '0;
+      chan_change[r] = -1;
+      skip_due[r] = -1;
+      on_change[r] = -1;
+      model_reset_resolver(r);
+    end
+    if (!$value$plusargs("test=%s", test_name)) test_name = "rdc_acquire";
+    max_errors = MAX_ERRORS;
+    void'($value$plusargs("max_errors=%d", max_errors));
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    watchdog_limit = WATCHDOG_DEFAULT;
+    if (test_name == "rdc_track_random") watchdog_limit = 60_000_000;
+    void'($value$plusargs("watchdog=%d", watchdog_limit));
+    setup(20000, 20);
+
+    case (test_name)
+      "rdc_track_random": test_track_random();
+      "rdc_acquire": test_acquire();
+      "rdc_checks": test_checks();
+      "rdc_queue": test_queue();
+      "rdc_skip": test_skip();
+      "rdc_reset": test_reset();
+      "rdc_stamp_meet": test_stamp_meet();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    wait_cycles(300);
+
+    $display("%s: %0d updates, %0d marks, %0d applies, %0d updates not judged", test_name,
+             total_updates, mark_count[0] + mark_count[1] + mark_count[2] + mark_count[3],
+             apply_count, uncertain_count);
+    $display("%s: largest update latency %0d cycles, lone %0d, last of four %0d", test_name,
+             latency_max, lone_latency_max, four_latency_max);
+    if (errors == 0) begin
+      $display("TEST PASSED %s", test_name);
+    end else begin
+      $display("TEST FAILED %s (%0d errors)", test_name, errors);
+      $error("%s failed", test_name);
+    end
+    $finish;
+  end
+
+endmodule

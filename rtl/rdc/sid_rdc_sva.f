@@ -1,0 +1,2 @@
+rtl/rdc/sid_rdc_checker.sv
+rtl/rdc/sid_rdc_bind.sv
