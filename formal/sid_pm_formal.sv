@@ -10,7 +10,11 @@ module sid_pm_formal
     input logic dp_busy,
     input logic cordic_busy,
     input logic cap_busy,
-    input logic req_valid
+    input logic req_valid,
+    input logic [NUM_AXES-1:0] lend,
+    input logic [NUM_AXES*CH_PER_AXIS-1:0] ch_enable,
+    input logic [NUM_RES-1:0] res_on,
+    input logic res_busy
 );
 
   // unit under proof
@@ -20,7 +24,10 @@ module sid_pm_formal
   logic clk_dp;
   logic clk_cordic;
   logic [NUM_AXES-1:0] clk_axis;
+  logic [NUM_AXES-1:0] clk_filter;
+  logic clk_res;
   logic clk_cap;
+  logic [NUM_AXES-1:0] lend_active;
 
   always_comb begin
     cfg.park_request = park_request;
@@ -30,6 +37,13 @@ module sid_pm_formal
     pm.cordic_busy = cordic_busy;
     pm.cap_busy = cap_busy;
     angle.req_valid = req_valid;
+    cfg.lend = lend;
+    cfg.res_on = res_on;
+    pm.res_busy = res_busy;
+    for (int n = 0; n < NUM_AXES; n++) begin
+      cfg.ch_enable[n] = ch_enable[n*CH_PER_AXIS+:CH_PER_AXIS];
+      lend_active[n]   = lend[n] && (|ch_enable[n*CH_PER_AXIS+:CH_PER_AXIS]);
+    end
   end
 
   sid_pm u_pm (
@@ -42,6 +56,8 @@ module sid_pm_formal
       .clk_dp_o(clk_dp),
       .clk_cordic_o(clk_cordic),
       .clk_axis_o(clk_axis),
+      .clk_filter_o(clk_filter),
+      .clk_res_o(clk_res),
       .clk_cap_o(clk_cap)
   );
 
@@ -51,6 +67,8 @@ module sid_pm_formal
   logic dp_want_q;
   logic cordic_want_q;
   logic cap_want_q;
+  logic res_want_q;
+  logic [NUM_AXES-1:0] lend_q;
 
   always_ff @(posedge clk_i) begin
     initialized <= 1'b1;
@@ -58,6 +76,8 @@ module sid_pm_formal
     dp_want_q <= dp_request || dp_busy;
     cordic_want_q <= req_valid || cordic_busy;
     cap_want_q <= cap_busy && !pm.parked;
+    res_want_q <= (res_on != '0) || res_busy;
+    lend_q <= lend_active;
   end
 
   // every enable high while either reset is asserted
@@ -65,10 +85,19 @@ module sid_pm_formal
   assert property (@(posedge clk_i) (rst_ni && presetn_i) || pm.en_cordic);
   assert property (@(posedge clk_i) (rst_ni && presetn_i) || (&pm.en_axis));
   assert property (@(posedge clk_i) (rst_ni && presetn_i) || pm.en_cap);
+  assert property (@(posedge clk_i) (rst_ni && presetn_i) || (&pm.en_filter));
+  assert property (@(posedge clk_i) (rst_ni && presetn_i) || pm.en_res);
+
+  // a modulator domain never runs without its filter domain
+  assert property (@(posedge clk_i) !initialized || ((pm.en_axis & ~pm.en_filter) == '0));
 
   // datapath, cordic and capture enables follow their requests one cycle later
   assert property (@(posedge clk_i) !initialized || !core_run_q || !dp_want_q || pm.en_dp);
   assert property (@(posedge clk_i) !initialized || !core_run_q || !cordic_want_q || pm.en_cordic);
   assert property (@(posedge clk_i) !initialized || !cap_want_q || pm.en_cap);
+
+  // lent channels and resolvers stay clocked in every park state
+  assert property (@(posedge clk_i) !initialized || !res_want_q || pm.en_res);
+  assert property (@(posedge clk_i) !initialized || ((lend_q & ~pm.en_filter) == '0));
 
 endmodule

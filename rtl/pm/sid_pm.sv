@@ -10,6 +10,8 @@ module sid_pm
     output logic clk_dp_o,
     output logic clk_cordic_o,
     output logic [NUM_AXES-1:0] clk_axis_o,
+    output logic [NUM_AXES-1:0] clk_filter_o,
+    output logic clk_res_o,
     output logic clk_cap_o
 );
 
@@ -24,10 +26,12 @@ module sid_pm
   } park_state_e;
 
   typedef struct packed {
-    logic [19:0] reserved;
+    logic [14:0] reserved;
+    logic en_res;
+    logic [NUM_AXES-1:0] en_mod;
     logic isolate_dp;
     logic en_cap;
-    logic [NUM_AXES-1:0] en_axis;
+    logic [NUM_AXES-1:0] en_filter;
     logic en_cordic;
     logic en_dp;
     park_state_e state;
@@ -113,10 +117,24 @@ module sid_pm
   assign pm.park_stop = park_stop_q;
   assign cfg.evt_parked = evt_parked_q;
 
+  // lent channels and resolvers keep running in park
+  logic [NUM_AXES-1:0] lend_active;
+  logic [NUM_AXES-1:0] axis_run;
+  logic res_active;
+
+  for (genvar n = 0; n < NUM_AXES; n++) begin : g_lend
+    assign lend_active[n] = cfg.lend[n] && (|cfg.ch_enable[n]);
+  end
+
+  assign axis_run   = (state_q == PARK_PARKED) ? '0 : cfg.axis_enable;
+  assign res_active = (|cfg.res_on) || pm.res_busy;
+
   // domain enable registers
   logic en_dp_q;
   logic en_cordic_q;
   logic [NUM_AXES-1:0] en_axis_q;
+  logic [NUM_AXES-1:0] en_filter_q;
+  logic en_res_q;
   logic en_cap_q;
   logic isolate_dp_q;
 
@@ -125,11 +143,15 @@ module sid_pm
       en_dp_q <= 1'b1;
       en_cordic_q <= 1'b1;
       en_axis_q <= '1;
+      en_filter_q <= '1;
+      en_res_q <= 1'b1;
       en_cap_q <= 1'b1;
     end else begin
       en_dp_q <= pm.dp_request || pm.dp_busy;
       en_cordic_q <= angle.req_valid || pm.cordic_busy;
-      en_axis_q <= (state_q == PARK_PARKED) ? '0 : cfg.axis_enable;
+      en_axis_q <= axis_run;
+      en_filter_q <= axis_run | lend_active;
+      en_res_q <= res_active;
       en_cap_q <= pm.cap_busy && !parked_q;
     end
   end
@@ -147,16 +169,22 @@ module sid_pm
   logic en_dp;
   logic en_cordic;
   logic [NUM_AXES-1:0] en_axis;
+  logic [NUM_AXES-1:0] en_filter;
+  logic en_res;
   logic en_cap;
 
   assign en_dp = en_dp_q || reset_active;
   assign en_cordic = en_cordic_q || reset_active;
   assign en_axis = en_axis_q | {NUM_AXES{reset_active}};
+  assign en_filter = en_filter_q | {NUM_AXES{reset_active}};
+  assign en_res = en_res_q || reset_active;
   assign en_cap = en_cap_q || reset_active;
 
   assign pm.en_dp = en_dp;
   assign pm.en_cordic = en_cordic;
   assign pm.en_axis = en_axis;
+  assign pm.en_filter = en_filter;
+  assign pm.en_res = en_res;
   assign pm.en_cap = en_cap;
   assign pm.isolate_dp = isolate_dp_q;
 
@@ -182,7 +210,21 @@ module sid_pm
         .test_en_i(1'b0),
         .clk_o(clk_axis_o[n])
     );
+
+    sid_clock_gate u_gate_filter (
+        .clk_i(clk_i),
+        .en_i(en_filter[n]),
+        .test_en_i(1'b0),
+        .clk_o(clk_filter_o[n])
+    );
   end
+
+  sid_clock_gate u_gate_res (
+      .clk_i(clk_i),
+      .en_i(en_res),
+      .test_en_i(1'b0),
+      .clk_o(clk_res_o)
+  );
 
   sid_clock_gate u_gate_cap (
       .clk_i(clk_i),
@@ -200,8 +242,10 @@ module sid_pm
     count_enable[PM_COUNT_TOTAL] = 1'b1;
     count_enable[PM_COUNT_DP] = en_dp;
     count_enable[PM_COUNT_CORDIC] = en_cordic;
-    count_enable[PM_COUNT_AXIS0+:NUM_AXES] = en_axis;
+    count_enable[PM_COUNT_FILTER0+:NUM_AXES] = en_filter;
     count_enable[PM_COUNT_CAP] = en_cap;
+    count_enable[PM_COUNT_MOD0+:NUM_AXES] = en_axis;
+    count_enable[PM_COUNT_RES] = en_res;
   end
 
   always_ff @(posedge clk_i) begin
@@ -234,9 +278,11 @@ module sid_pm
     status.state = state_q;
     status.en_dp = en_dp;
     status.en_cordic = en_cordic;
-    status.en_axis = en_axis;
+    status.en_filter = en_filter;
     status.en_cap = en_cap;
     status.isolate_dp = isolate_dp_q;
+    status.en_mod = en_axis;
+    status.en_res = en_res;
   end
 
   assign cfg.glb_status = status;

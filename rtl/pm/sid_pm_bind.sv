@@ -5,6 +5,8 @@ bind sid_pm sid_pm_checker u_sid_pm_checker (
     .en_dp(pm.en_dp),
     .en_cordic(pm.en_cordic),
     .en_axis(pm.en_axis),
+    .en_filter(pm.en_filter),
+    .en_res(pm.en_res),
     .en_cap(pm.en_cap),
     .dp_request(pm.dp_request),
     .dp_busy(pm.dp_busy),
@@ -14,5 +16,9 @@ bind sid_pm sid_pm_checker u_sid_pm_checker (
     .evt_parked(cfg.evt_parked),
     .req_valid(angle.req_valid),
     .cordic_busy(pm.cordic_busy),
-    .cap_busy(pm.cap_busy)
+    .cap_busy(pm.cap_busy),
+    .lend(cfg.lend),
+    .ch_enable(cfg.ch_enable),
+    .res_on(cfg.res_on),
+    .res_busy(pm.res_busy)
 );

@@ -7,6 +7,8 @@ module sid_pm_checker
     input logic en_dp,
     input logic en_cordic,
     input logic [NUM_AXES-1:0] en_axis,
+    input logic [NUM_AXES-1:0] en_filter,
+    input logic en_res,
     input logic en_cap,
     input logic dp_request,
     input logic dp_busy,
@@ -16,15 +18,49 @@ module sid_pm_checker
     input logic evt_parked,
     input logic req_valid,
     input logic cordic_busy,
-    input logic cap_busy
+    input logic cap_busy,
+    input logic [NUM_AXES-1:0] lend,
+    input logic [CH_PER_AXIS-1:0] ch_enable[NUM_AXES],
+    input logic [NUM_RES-1:0] res_on,
+    input logic res_busy
 );
 
   logic reset_active;
+  logic [NUM_AXES-1:0] lend_active;
 
   assign reset_active = !rst_ni || !presetn_i;
 
+  always_comb begin
+    for (int n = 0; n < NUM_AXES; n++) begin
+      lend_active[n] = lend[n] && (|ch_enable[n]);
+    end
+  end
+
   assert property (@(posedge clk_i) reset_active |-> en_dp && en_cordic && (&en_axis) && en_cap)
   else $error("clock enable low during reset");
+
+  assert property (@(posedge clk_i) reset_active |-> (&en_filter) && en_res)
+  else $error("filter or resolver enable low during reset");
+
+  assert property (@(posedge clk_i) (res_on != '0) || res_busy |=> en_res)
+  else $error("resolver enable low while a resolver is on or busy");
+
+  assert property (@(posedge clk_i) (en_filter & en_axis) == en_axis)
+  else $error("modulator domain enabled without its filter domain");
+
+  for (genvar n = 0; n < NUM_AXES; n++) begin : g_filter
+    assert property (@(posedge clk_i) lend_active[n] |=> en_filter[n])
+    else $error("filter enable low while axis %0d lends", n);
+
+    assert property (@(posedge clk_i) disable iff (reset_active) parked_state && $past(
+        parked_state
+    ) && !$past(
+        reset_active
+    ) && !$past(
+        lend_active[n]
+    ) |-> !en_filter[n])
+    else $error("filter domain of axis %0d enabled while parked", n);
+  end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) dp_request || dp_busy |=> en_dp)
   else $error("datapath enable low after a request");

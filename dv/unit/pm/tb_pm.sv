@@ -23,6 +23,8 @@ module tb_pm;
   logic clk_dp;
   logic clk_cordic;
   logic [NUM_AXES-1:0] clk_axis;
+  logic [NUM_AXES-1:0] clk_filter;
+  logic clk_res;
   logic clk_cap;
 
   sid_pm u_dut (
@@ -35,6 +37,8 @@ module tb_pm;
       .clk_dp_o(clk_dp),
       .clk_cordic_o(clk_cordic),
       .clk_axis_o(clk_axis),
+      .clk_filter_o(clk_filter),
+      .clk_res_o(clk_res),
       .clk_cap_o(clk_cap)
   );
 
@@ -58,6 +62,10 @@ module tb_pm;
   logic tb_req_valid;
   logic tb_cordic_busy;
   logic tb_cap_busy;
+  logic [NUM_AXES-1:0] tb_lend;
+  logic [CH_PER_AXIS-1:0] tb_ch_enable[NUM_AXES];
+  logic [NUM_RES-1:0] tb_res_on;
+  logic tb_res_busy;
 
   always @(negedge clk) begin
     rst_n = tb_rst_n;
@@ -69,19 +77,27 @@ module tb_pm;
     angle.req_valid = tb_req_valid;
     pm.cordic_busy = tb_cordic_busy;
     pm.cap_busy = tb_cap_busy;
+    cfg.lend = tb_lend;
+    cfg.ch_enable = tb_ch_enable;
+    cfg.res_on = tb_res_on;
+    pm.res_busy = tb_res_busy;
   end
 
   // gated clock edges
   longint edges_dp;
   longint edges_cordic;
   longint edges_axis[NUM_AXES];
+  longint edges_filter[NUM_AXES];
+  longint edges_res;
   longint edges_cap;
 
   always @(posedge clk_dp) edges_dp++;
   always @(posedge clk_cordic) edges_cordic++;
+  always @(posedge clk_res) edges_res++;
   always @(posedge clk_cap) edges_cap++;
   for (genvar n = 0; n < NUM_AXES; n++) begin : g_axis_edges
     always @(posedge clk_axis[n]) edges_axis[n]++;
+    always @(posedge clk_filter[n]) edges_filter[n]++;
   end
 
   // reference model, one step per cycle
@@ -90,6 +106,8 @@ module tb_pm;
   logic m_en_dp_q;
   logic m_en_cordic_q;
   logic [NUM_AXES-1:0] m_en_axis_q;
+  logic [NUM_AXES-1:0] m_en_filter_q;
+  logic m_en_res_q;
   logic m_en_cap_q;
   logic m_isolate_q;
   longint m_count[PM_COUNT_WORDS];
@@ -106,6 +124,8 @@ module tb_pm;
     logic exp_en_dp;
     logic exp_en_cordic;
     logic [NUM_AXES-1:0] exp_en_axis;
+    logic [NUM_AXES-1:0] exp_en_filter;
+    logic exp_en_res;
     logic exp_en_cap;
     logic exp_parked;
     logic exp_park_stop;
@@ -114,6 +134,8 @@ module tb_pm;
     exp_en_dp = m_en_dp_q || in_reset();
     exp_en_cordic = m_en_cordic_q || in_reset();
     exp_en_axis = m_en_axis_q | {NUM_AXES{in_reset()}};
+    exp_en_filter = m_en_filter_q | {NUM_AXES{in_reset()}};
+    exp_en_res = m_en_res_q || in_reset();
     exp_en_cap = m_en_cap_q || in_reset();
     exp_parked = (m_state == M_PARKED) || (m_state == M_WAKE);
     exp_park_stop = m_state != M_RUN;
@@ -124,6 +146,10 @@ module tb_pm;
     if (pm.en_axis !== exp_en_axis) begin
       fail($sformatf("en_axis %b, expected %b", pm.en_axis, exp_en_axis));
     end
+    if (pm.en_filter !== exp_en_filter) begin
+      fail($sformatf("en_filter %b, expected %b", pm.en_filter, exp_en_filter));
+    end
+    if (pm.en_res !== exp_en_res) fail($sformatf("en_res %b, expected %b", pm.en_res, exp_en_res));
     if (pm.en_cap !== exp_en_cap) fail("en_cap differs");
     if (pm.isolate_dp !== m_isolate_q) fail("isolate_dp differs");
     if (pm.parked !== exp_parked) fail($sformatf("parked %b, expected %b", pm.parked, exp_parked));
@@ -140,9 +166,11 @@ module tb_pm;
     exp_status[3:2] = 2'(m_state);
     exp_status[4] = exp_en_dp;
     exp_status[5] = exp_en_cordic;
-    exp_status[9:6] = exp_en_axis;
+    exp_status[9:6] = exp_en_filter;
     exp_status[10] = exp_en_cap;
     exp_status[11] = m_isolate_q;
+    exp_status[15:12] = exp_en_axis;
+    exp_status[16] = exp_en_res;
     if (cfg.glb_status !== exp_status) begin
       fail($sformatf("glb_status %h, expected %h", cfg.glb_status, exp_status));
     end
@@ -155,8 +183,12 @@ module tb_pm;
       m_count[PM_COUNT_TOTAL]++;
       m_count[PM_COUNT_DP] += longint'(exp_en_dp);
       m_count[PM_COUNT_CORDIC] += longint'(exp_en_cordic);
-      for (int n = 0; n < NUM_AXES; n++) m_count[PM_COUNT_AXIS0+n] += longint'(exp_en_axis[n]);
+      for (int n = 0; n < NUM_AXES; n++) begin
+        m_count[PM_COUNT_FILTER0+n] += longint'(exp_en_filter[n]);
+        m_count[PM_COUNT_MOD0+n] += longint'(exp_en_axis[n]);
+      end
       m_count[PM_COUNT_CAP] += longint'(exp_en_cap);
+      m_count[PM_COUNT_RES] += longint'(exp_en_res);
       if (exp_evt) m_parked_events++;
       if (m_state == M_PARKED) m_cycles_parked++;
     end
@@ -171,11 +203,17 @@ module tb_pm;
       m_en_dp_q = 1'b1;
       m_en_cordic_q = 1'b1;
       m_en_axis_q = '1;
+      m_en_filter_q = '1;
+      m_en_res_q = 1'b1;
       m_en_cap_q = 1'b1;
     end else begin
       m_en_dp_q = pm.dp_request || pm.dp_busy;
       m_en_cordic_q = angle.req_valid || pm.cordic_busy;
       m_en_axis_q = (m_state == M_PARKED) ? '0 : cfg.axis_enable;
+      for (int n = 0; n < NUM_AXES; n++) begin
+        m_en_filter_q[n] = m_en_axis_q[n] || (cfg.lend[n] && (cfg.ch_enable[n] != '0));
+      end
+      m_en_res_q = (cfg.res_on != '0) || pm.res_busy;
       m_en_cap_q = pm.cap_busy && !(m_state == M_PARKED || m_state == M_WAKE);
     end
     m_isolate_q = !rst_n || !(pm.dp_request || pm.dp_busy);
@@ -225,6 +263,10 @@ module tb_pm;
     tb_req_valid = 1'b0;
     tb_cordic_busy = 1'b0;
     tb_cap_busy = 1'b0;
+    tb_lend = '0;
+    for (int n = 0; n < NUM_AXES; n++) tb_ch_enable[n] = '0;
+    tb_res_on   = '0;
+    tb_res_busy = 1'b0;
   endtask
 
   task automatic core_reset(input int length);
@@ -243,7 +285,11 @@ module tb_pm;
       PM_COUNT_DP: return edges_dp;
       PM_COUNT_CORDIC: return edges_cordic;
       PM_COUNT_CAP: return edges_cap;
-      default: return edges_axis[word-PM_COUNT_AXIS0];
+      PM_COUNT_RES: return edges_res;
+      default: begin
+        if (word >= PM_COUNT_MOD0) return edges_axis[word-PM_COUNT_MOD0];
+        return edges_filter[word-PM_COUNT_FILTER0];
+      end
     endcase
   endfunction
 
@@ -276,15 +322,18 @@ module tb_pm;
     tb_presetn = 1'b0;
     wait_cycles(3);
     if (!pm.en_dp || !pm.en_cordic || (pm.en_axis != '1) || !pm.en_cap) fail("enables in reset");
+    if ((pm.en_filter != '1) || !pm.en_res) fail("filter and resolver enables in reset");
     tb_presetn = 1'b1;
     wait_cycles(2);
     if (!pm.en_dp || (pm.en_axis != '1)) fail("enables in core reset");
     tb_rst_n = 1'b1;
     wait_cycles(3);
     if (pm.en_dp || pm.en_cordic || (pm.en_axis != '0) || pm.en_cap) fail("enables after reset");
+    if ((pm.en_filter != '0) || pm.en_res) fail("filter and resolver enables after reset");
     tb_presetn = 1'b0;
     wait_cycles(3);
     if (!pm.en_dp || (pm.en_axis != '1) || !pm.en_cap) fail("enables in host reset");
+    if ((pm.en_filter != '1) || !pm.en_res) fail("filter and resolver enables in host reset");
     tb_presetn = 1'b1;
     wait_cycles(3);
     core_reset(2);
@@ -389,6 +438,104 @@ module tb_pm;
     check_gated_edges("core reset");
   endtask
 
+  // axis 2 lends pair 0 (resolver 4) while axis 0 runs a motor
+  task automatic test_lend_park();
+    tb_axis_enable = 4'b0001;
+    tb_lend = 4'b0100;
+    tb_ch_enable[0] = 4'b1111;
+    tb_ch_enable[2] = 4'b0011;
+    tb_res_on = 4'b0000;
+    wait_cycles(3);
+    if (pm.en_filter != 4'b0101 || pm.en_axis != 4'b0001) fail("lend: filter domains");
+    if (pm.en_res) fail("lend: resolver domain enabled with no resolver on");
+    tb_res_on = NUM_RES'(1) << 4;
+    wait_cycles(3);
+    if (!pm.en_res) fail("lend: resolver domain not enabled");
+
+    tb_park = 1'b1;
+    wait_cycles(12);
+    if (!pm.parked) fail("lend: not parked");
+    if (pm.en_filter != 4'b0100 || pm.en_axis != '0) fail("lend: filter domains in park");
+    if (!pm.en_res) fail("lend: resolver domain stopped in park");
+
+    // a queued sample keeps the resolver domain running after the last resolver turns off
+    tb_res_on   = '0;
+    tb_res_busy = 1'b1;
+    wait_cycles(5);
+    if (!pm.en_res) fail("lend: resolver domain stopped while busy");
+    tb_res_busy = 1'b0;
+    wait_cycles(3);
+    if (pm.en_res) fail("lend: resolver domain still enabled");
+
+    // lending with every channel off needs no filter clock
+    tb_ch_enable[2] = 4'b0000;
+    wait_cycles(3);
+    if (pm.en_filter != '0) fail("lend: filter domain without channels");
+    tb_ch_enable[2] = 4'b1000;
+    wait_cycles(3);
+    if (pm.en_filter != 4'b0100) fail("lend: filter domain of one channel");
+
+    // channels enabled on an axis that does not lend stay stopped in park
+    tb_ch_enable[1] = 4'b1111;
+    wait_cycles(3);
+    if (pm.en_filter != 4'b0100) fail("lend: filter domain of a parked motor axis");
+
+    tb_park = 1'b0;
+    wait_cycles(6);
+    if (pm.parked || pm.en_filter != 4'b0101 || pm.en_axis != 4'b0001) fail("lend: wake");
+    check_gated_edges("lend park");
+    idle_inputs();
+    wait_cycles(3);
+  endtask
+
+  // exact counts of directed enable windows, independent of the model
+  task automatic test_counters();
+    sid_word_t counts_before[PM_COUNT_WORDS];
+    sid_word_t counts_after[PM_COUNT_WORDS];
+    int expected[PM_COUNT_WORDS];
+    idle_inputs();
+    wait_cycles(4);
+    counts_before = cfg.pm_count;
+
+    tb_res_on = 4'b1000;
+    wait_cycles(50);
+    tb_res_on = '0;
+    wait_cycles(4);
+    tb_lend[1] = 1'b1;
+    tb_ch_enable[1] = 4'b1000;
+    wait_cycles(30);
+    tb_lend[1] = 1'b0;
+    wait_cycles(4);
+    tb_ch_enable[1]   = 4'b0000;
+    tb_axis_enable[3] = 1'b1;
+    wait_cycles(20);
+    tb_axis_enable[3] = 1'b0;
+    wait_cycles(4);
+    tb_res_busy = 1'b1;
+    wait_cycles(7);
+    tb_res_busy = 1'b0;
+    wait_cycles(4);
+    counts_after = cfg.pm_count;
+
+    // an enable follows its condition one cycle late, so a window of N cycles counts N
+    foreach (expected[w]) expected[w] = 0;
+    expected[PM_COUNT_TOTAL] = 50 + 4 + 30 + 4 + 20 + 4 + 7 + 4;
+    expected[PM_COUNT_RES] = 50 + 7;
+    expected[PM_COUNT_FILTER0+1] = 30;
+    expected[PM_COUNT_FILTER0+3] = 20;
+    expected[PM_COUNT_MOD0+3] = 20;
+    foreach (expected[w]) begin
+      if (counts_after[w] - counts_before[w] != sid_word_t'(expected[w])) begin
+        fail($sformatf(
+             "counters: PM_COUNT[%0d] advanced by %0d, expected %0d",
+             w,
+             counts_after[w] - counts_before[w],
+             expected[w]
+             ));
+      end
+    end
+  endtask
+
   task automatic test_random(input int steps);
     for (int i = 0; i < steps; i++) begin
       // the scheduler requests nothing during park, and a stopped datapath stays idle
@@ -398,6 +545,10 @@ module tb_pm;
       tb_cordic_busy = ($urandom_range(4) == 0);
       tb_cap_busy = ($urandom_range(6) == 0);
       if ($urandom_range(40) == 0) tb_axis_enable = 4'($urandom);
+      if ($urandom_range(50) == 0) tb_lend = 4'($urandom);
+      if ($urandom_range(30) == 0) tb_ch_enable[$urandom_range(NUM_AXES-1)] = 4'($urandom);
+      if ($urandom_range(45) == 0) tb_res_on = NUM_RES'($urandom) & NUM_RES'($urandom);
+      tb_res_busy = ($urandom_range(7) == 0) ? !tb_res_busy : tb_res_busy;
       if ($urandom_range(60) == 0) tb_park = !tb_park;
       if ($urandom_range(2000) == 0) tb_presetn = 1'b0;
       else tb_presetn = 1'b1;
@@ -418,7 +569,11 @@ module tb_pm;
     m_cycles_parked = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    tb_rst_n   = 1'b0;
+
+    // both resets from time 0, so the first clock edge already resets whatever the start state
+    rst_n = 1'b0;
+    presetn = 1'b0;
+    tb_rst_n = 1'b0;
     tb_presetn = 1'b0;
     idle_inputs();
     m_state = M_RUN;
@@ -426,13 +581,19 @@ module tb_pm;
     m_en_dp_q = 1'b1;
     m_en_cordic_q = 1'b1;
     m_en_axis_q = '1;
+    m_en_filter_q = '1;
+    m_en_res_q = 1'b1;
     m_en_cap_q = 1'b1;
     m_isolate_q = 1'b1;
     for (int w = 0; w < PM_COUNT_WORDS; w++) m_count[w] = 0;
     edges_dp = 0;
     edges_cordic = 0;
     edges_cap = 0;
-    for (int n = 0; n < NUM_AXES; n++) edges_axis[n] = 0;
+    edges_res = 0;
+    for (int n = 0; n < NUM_AXES; n++) begin
+      edges_axis[n]   = 0;
+      edges_filter[n] = 0;
+    end
     clear_edges();
     wait_cycles(1);
     model_started = 1'b1;
@@ -441,6 +602,8 @@ module tb_pm;
     test_domains();
     test_park();
     test_reset_in_park();
+    test_lend_park();
+    test_counters();
     test_random(20000);
 
     if (o_parked_events != m_parked_events) fail("parked event count");
