@@ -14,6 +14,13 @@
 #define SID_CAP_CTRL           0x0020u
 #define SID_CAP_STATUS         0x0024u
 #define SID_PM_COUNT(i)        (0x0040u + 4u * (uint32_t)(i))
+#define SID_RES_PERIOD         0x0080u
+#define SID_RES_AMPL           0x0084u
+#define SID_RES_CMD            0x0088u
+#define SID_RES_PERIOD_ACTIVE  0x008Cu
+#define SID_RES_STATE          0x0090u
+#define SID_RES_SET(r)         (0x00A0u + 4u * (uint32_t)(r))
+#define SID_RES_SET_ACTIVE(r)  (0x00C0u + 4u * (uint32_t)(r))
 
 #define SID_ID_VALUE           0x51D00100u
 
@@ -22,12 +29,99 @@
 #define SID_GLB_CMD_CAP_TRIGGER (1u << 1)
 #define SID_GLB_IRQ_CAP_TRIGGERED (1u << 0)
 #define SID_GLB_IRQ_PARKED     (1u << 1)
+#define SID_GLB_IRQ_RES_FAULT  (1u << 2)
+#define SID_GLB_IRQ_RES_VALID  (1u << 3)
 
+#define SID_PM_COUNT_WORDS     13u
 #define SID_PM_COUNT_TOTAL     0u
 #define SID_PM_COUNT_DP        1u
 #define SID_PM_COUNT_CORDIC    2u
-#define SID_PM_COUNT_AXIS0     3u
+#define SID_PM_COUNT_FILTER0   3u
 #define SID_PM_COUNT_CAP       7u
+#define SID_PM_COUNT_MOD0      8u
+#define SID_PM_COUNT_RES       12u
+
+/* resolver excitation set and state */
+#define SID_RES_PERIOD_MASK    0x1FFFFu
+#define SID_RES_PERIOD_RESET   40000u
+#define SID_RES_PERIOD_MIN     20000u
+#define SID_RES_PERIOD_MAX     80000u
+#define SID_RES_AMPL_MASK      0xFFFFu
+#define SID_RES_AMPL_MAX       0x6666u
+#define SID_RES_CMD_COMMIT     (1u << 0)
+
+#define SID_RES_SET_OSR_SHIFT  0u
+#define SID_RES_SET_OSR_MASK   0x1FFu
+#define SID_RES_SET_DELAY_SHIFT 16u
+#define SID_RES_SET_DELAY_MASK (0xFFFFu << 16)
+#define SID_RES_SET_RESET      0x000000FAu
+#define SID_RES_SET_VALUE(osr, delay) \
+    (((uint32_t)(uint16_t)(delay) << 16) | ((uint32_t)(osr) & 0x1FFu))
+#define SID_RES_OSR_MIN        16u
+#define SID_RES_OSR_MAX        256u
+
+#define SID_RES_STATE_ON(r)    (1u << (uint32_t)(r))
+#define SID_RES_STATE_VALID(r) (1u << (8u + (uint32_t)(r)))
+#define SID_RES_STATE_RUNNING  (1u << 16)
+
+/* resolver blocks: resolver r = 2 * lender + pair */
+#define SID_NUM_RES            8u
+#define SID_RES_BASE           0x0800u
+#define SID_RES_STRIDE         0x0040u
+#define SID_RES(r)             (SID_RES_BASE + SID_RES_STRIDE * (uint32_t)(r))
+
+#define SID_RES_KP(r)          (SID_RES(r) + 0x00u)
+#define SID_RES_KI(r)          (SID_RES(r) + 0x04u)
+#define SID_RES_MAG(r)         (SID_RES(r) + 0x08u)
+#define SID_RES_DC(r)          (SID_RES(r) + 0x0Cu)
+#define SID_RES_TRACK(r)       (SID_RES(r) + 0x10u)
+#define SID_RES_ACQ(r)         (SID_RES(r) + 0x14u)
+#define SID_RES_SPEED_MAX(r)   (SID_RES(r) + 0x18u)
+#define SID_RES_ANGLE(r)       (SID_RES(r) + 0x20u)
+#define SID_RES_SPEED(r)       (SID_RES(r) + 0x24u)
+#define SID_RES_PSI(r)         (SID_RES(r) + 0x28u)
+#define SID_RES_MAG_ST(r)      (SID_RES(r) + 0x2Cu)
+#define SID_RES_ERROR(r)       (SID_RES(r) + 0x30u)
+#define SID_RES_FLAGS(r)       (SID_RES(r) + 0x34u)
+#define SID_RES_DC_ST(r)       (SID_RES(r) + 0x38u)
+#define SID_RES_FAULT(r)       (SID_RES(r) + 0x3Cu)
+
+#define SID_RES_GAIN_MANT_MASK 0xFFFFu
+#define SID_RES_GAIN_SHIFT_SHIFT 16u
+#define SID_RES_GAIN_SHIFT_MASK (0x1Fu << 16)
+#define SID_RES_GAIN(mant, shift) \
+    ((((uint32_t)(shift) & 0x1Fu) << 16) | ((uint32_t)(mant) & 0xFFFFu))
+#define SID_RES_MAG_MIN_MASK   0xFFFFu
+#define SID_RES_MAG_MAX_SHIFT  16u
+#define SID_RES_MAG_MAX_MASK   (0xFFFFu << 16)
+#define SID_RES_MAG_VALUE(min, max) (((uint32_t)(uint16_t)(max) << 16) | (uint32_t)(uint16_t)(min))
+#define SID_RES_DC_LIMIT_MASK  0xFFFFu
+#define SID_RES_DC_RAIL_CHECK  (1u << 16)
+#define SID_RES_TRACK_ERR_LIMIT_MASK 0xFFFFu
+#define SID_RES_TRACK_VALID_COUNT_SHIFT 16u
+#define SID_RES_TRACK_VALID_COUNT_MASK (0xFFu << 16)
+#define SID_RES_ACQ_LIMIT_MASK 0xFFFFu
+
+#define SID_RES_FLAGS_ON       (1u << 0)
+#define SID_RES_FLAGS_VALID    (1u << 1)
+#define SID_RES_FLAGS_SETTLED  (1u << 2)
+#define SID_RES_FLAGS_ACQUIRING (1u << 3)
+#define SID_RES_FLAGS_FAULT    (1u << 4)
+#define SID_RES_FLAGS_FAULTS_SHIFT 8u
+#define SID_RES_FLAGS_FAULTS_MASK (0xFFu << 8)
+#define SID_RES_FLAGS_UPDATES_SHIFT 16u
+#define SID_RES_FLAGS_UPDATES_MASK (0xFFFFu << 16)
+#define SID_RES_DC_ST_COS_SHIFT 16u
+
+/* resolver fault bits, in RES_FAULT and RES_FLAGS[15:8] */
+#define SID_RES_FAULT_MAG_LOW  (1u << 0)
+#define SID_RES_FAULT_MAG_HIGH (1u << 1)
+#define SID_RES_FAULT_RAIL     (1u << 2)
+#define SID_RES_FAULT_DC       (1u << 3)
+#define SID_RES_FAULT_TRACK    (1u << 4)
+#define SID_RES_FAULT_SPEED    (1u << 5)
+#define SID_RES_FAULT_ACQ      (1u << 6)
+#define SID_RES_FAULT_CHANNEL  (1u << 7)
 
 /* capture control and status */
 #define SID_CAP_CTRL_ARM       (1u << 0)
@@ -80,6 +174,12 @@
 #define SID_AX_CTRL_SAFE_LOW_SHORT (1u << 8)
 #define SID_AX_CTRL_ANGLE_HALL (1u << 9)
 #define SID_AX_CTRL_CAPTURE    (1u << 10)
+#define SID_AX_CTRL_LEND       (1u << 11)
+#define SID_AX_CTRL_RES_SOURCE (1u << 12)
+#define SID_AX_CTRL_LENDER_SHIFT 13u
+#define SID_AX_CTRL_LENDER_MASK (0x3u << 13)
+#define SID_AX_CTRL_PAIR       (1u << 15)
+#define SID_AX_CTRL_RESOLVER(r) ((((uint32_t)(r) >> 1) << 13) | (((uint32_t)(r) & 1u) << 15))
 
 #define SID_AX_CMD_COMMIT      (1u << 0)
 #define SID_AX_CMD_REARM       (1u << 1)

@@ -22,6 +22,8 @@ module sid_host
     sid_cap_bus_if.host cap_bus
 );
 
+  localparam logic [DIV_W-1:0] SDM_DIV_RESET = DIV_W'(20);
+
   typedef enum logic [1:0] {
     REGION_GLOBAL = 2'd0,
     REGION_AXIS = 2'd1,
@@ -86,6 +88,19 @@ module sid_host
   logic cap_arm_q;
   logic [GLB_IRQ_W-1:0] glb_events;
 
+  // resolver registers
+  logic res_mapped;
+  logic res_read_only;
+  logic res_needs_core;
+  logic res_write_refused;
+  sid_word_t res_read_value;
+  logic res_fault_event;
+  logic res_valid_event;
+
+  // lending rules of AX_CTRL writes
+  logic ctrl_write;
+  logic ctrl_refused;
+
   // per-axis register views
   sid_word_t ax_ctrl[NUM_AXES];
   sid_word_t ax_cmd[NUM_AXES];
@@ -138,13 +153,15 @@ module sid_host
           12'h014: begin
             mapped = 1'b1;
           end
-          12'b0000_010?_??00: begin
-            mapped = 1'b1;
+          12'b0000_01??_??00: begin
+            mapped = 32'(paddr_i[5:2]) < PM_COUNT_WORDS;
             read_only = 1'b1;
             needs_core = 1'b1;
           end
           default: begin
-            mapped = 1'b0;
+            mapped = res_mapped;
+            read_only = res_read_only;
+            needs_core = res_needs_core;
           end
         endcase
       end
@@ -196,9 +213,13 @@ module sid_host
   // A transfer is taken in its setup cycle, or in its first access cycle after a host reset
   // that covered the setup cycle. Register accesses are decided and written there.
   assign take = psel_i && presetn_i && (!penable_i || !held_q);
+  assign ctrl_write = pwrite_i && region == REGION_AXIS && block == BLOCK_CONTROL
+                    && axis_offset[7:0] == 8'h00;
   assign take_error = !mapped
                     || (pwrite_i && read_only)
                     || (pwrite_i && is_shadow && ax_pending[axis])
+                    || (pwrite_i && region == REGION_GLOBAL && res_write_refused)
+                    || (ctrl_write && ctrl_refused)
                     || (needs_core && !rst_ni);
   assign write_en = take && pwrite_i && !take_error;
   assign window_start = take && !pwrite_i && is_window && !take_error;
@@ -277,7 +298,7 @@ module sid_host
   always_ff @(posedge clk_i) begin
     if (!presetn_i) begin
       park_q <= 1'b0;
-      sdm_div_q <= DIV_W'(20);
+      sdm_div_q <= SDM_DIV_RESET;
       glb_irq_enable_q <= '0;
       cap_ctrl_q <= '0;
     end else if (write_en && region == REGION_GLOBAL) begin
@@ -331,6 +352,8 @@ module sid_host
     glb_events = '0;
     glb_events[GLB_IRQ_CAP_TRIGGERED] = cfg.evt_cap_triggered;
     glb_events[GLB_IRQ_PARKED] = cfg.evt_parked;
+    glb_events[GLB_IRQ_RES_FAULT] = res_fault_event;
+    glb_events[GLB_IRQ_RES_VALID] = res_valid_event;
   end
 
   always_ff @(posedge clk_i) begin
@@ -356,6 +379,36 @@ module sid_host
     cfg.cap_ctrl = cap_ctrl_q;
     cfg.cap_ctrl[CAP_CTRL_ARM] = cap_arm_q;
   end
+
+  // resolvers
+  sid_host_res #(
+      .SDM_DIV_RESET(SDM_DIV_RESET)
+  ) u_res (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .presetn_i(presetn_i),
+      .offset_i(paddr_i[11:0]),
+      .mapped_o(res_mapped),
+      .read_only_o(res_read_only),
+      .needs_core_o(res_needs_core),
+      .write_refused_o(res_write_refused),
+      .read_value_o(res_read_value),
+      .write_i(write_en && region == REGION_GLOBAL),
+      .wdata_i(pwdata_i),
+      .wstrb_i(pstrb_i),
+      .fault_event_o(res_fault_event),
+      .valid_event_o(res_valid_event),
+      .cfg(cfg)
+  );
+
+  // lending and resolver source, checked against the control words of every axis
+  sid_host_lend u_lend (
+      .ctrl_i(ax_ctrl),
+      .axis_i(axis),
+      .wdata_i(pwdata_i),
+      .wstrb_i(pstrb_i),
+      .refuse_o(ctrl_refused)
+  );
 
   // axes
   for (genvar axis_index = 0; axis_index < NUM_AXES; axis_index++) begin : g_axis
@@ -433,8 +486,10 @@ module sid_host
           12'h018: read_value = sid_word_t'(glb_irq_enable_q);
           12'h020: read_value = cap_ctrl_q;
           12'h024: read_value = cfg.cap_status;
-          12'b0000_010?_??00: read_value = cfg.pm_count[paddr_i[4:2]];
-          default: read_value = '0;
+          12'b0000_01??_??00: begin
+            read_value = 32'(paddr_i[5:2]) < PM_COUNT_WORDS ? cfg.pm_count[paddr_i[5:2]] : '0;
+          end
+          default: read_value = res_read_value;
         endcase
       end
       REGION_AXIS: begin

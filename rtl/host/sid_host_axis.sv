@@ -34,10 +34,12 @@ module sid_host_axis
     sid_cfg_if.host cfg
 );
 
-  localparam int CTRL_BITS = AX_CTRL_CAPTURE + 1;
+  localparam int CTRL_BITS = AX_CTRL_PAIR + 1;
   localparam sid_word_t CTRL_MASK = sid_word_t'((1 << AX_CTRL_ENABLE) | (((1 << CH_PER_AXIS) - 1) << AX_CTRL_CH_EN_LSB) |
                                                 (1 << AX_CTRL_SAFE) | (1 << AX_CTRL_ANGLE_SRC) |
-                                                (1 << AX_CTRL_CAPTURE));
+                                                (1 << AX_CTRL_CAPTURE) | (1 << AX_CTRL_LEND) |
+                                                (1 << AX_CTRL_RES_SOURCE) |
+                                                (3 << AX_CTRL_LENDER_LSB) | (1 << AX_CTRL_PAIR));
 
   logic [CTRL_BITS-1:0] ctrl_q;
   sid_word_t ref_q;
@@ -178,6 +180,15 @@ module sid_host_axis
   assign cfg.safe_state[AXIS] = sid_safe_e'(ctrl_q[AX_CTRL_SAFE]);
   assign cfg.angle_src[AXIS] = sid_angle_src_e'(ctrl_q[AX_CTRL_ANGLE_SRC]);
   assign cfg.capture_select[AXIS] = ctrl_q[AX_CTRL_CAPTURE];
+  assign cfg.lend[AXIS] = ctrl_q[AX_CTRL_LEND];
+  assign cfg.res_source[AXIS] = ctrl_q[AX_CTRL_RES_SOURCE];
+  assign cfg.res_select[AXIS] = {ctrl_q[AX_CTRL_LENDER_LSB+:AXIS_W], ctrl_q[AX_CTRL_PAIR]};
+
+  // a pair is on while the axis lends and both of its channels are enabled
+  for (genvar pair = 0; pair < PAIRS_PER_AXIS; pair++) begin : g_pair
+    assign cfg.res_on[PAIRS_PER_AXIS*AXIS+pair] = ctrl_q[AX_CTRL_LEND]
+        && (&ctrl_q[AX_CTRL_CH_EN_LSB+2*pair+:2]);
+  end
   assign cfg.ref_dq[AXIS] = ref_q;
   assign cfg.commit_pending[AXIS] = pending_q;
   assign cfg.rearm[AXIS] = rearm_q;

@@ -89,5 +89,93 @@ int sid_header_value(const char *name, int index, int word)
                                    SID_CAUSE_MISSED, SID_CAUSE_GATE_CONFLICT, SID_CAUSE_RESET};
         return (int)causes[index];
     }
+    if (!strcmp(name, "PM_COUNT_WORDS")) return SID_PM_COUNT_WORDS;
+    if (!strcmp(name, "PM_COUNT_INDEX")) {
+        const unsigned counts[] = {SID_PM_COUNT_TOTAL, SID_PM_COUNT_DP, SID_PM_COUNT_CORDIC,
+                                   SID_PM_COUNT_FILTER0, SID_PM_COUNT_CAP, SID_PM_COUNT_MOD0,
+                                   SID_PM_COUNT_RES};
+        return (int)counts[index];
+    }
+    if (!strcmp(name, "GLB_IRQ_RES")) {
+        const unsigned bits[] = {SID_GLB_IRQ_RES_FAULT, SID_GLB_IRQ_RES_VALID};
+        return (int)bits[index];
+    }
+    if (!strcmp(name, "RES_PERIOD")) return SID_RES_PERIOD;
+    if (!strcmp(name, "RES_AMPL")) return SID_RES_AMPL;
+    if (!strcmp(name, "RES_CMD")) return SID_RES_CMD;
+    if (!strcmp(name, "RES_PERIOD_ACTIVE")) return SID_RES_PERIOD_ACTIVE;
+    if (!strcmp(name, "RES_STATE")) return SID_RES_STATE;
+    if (!strcmp(name, "RES_SET")) return SID_RES_SET(index);
+    if (!strcmp(name, "RES_SET_ACTIVE")) return SID_RES_SET_ACTIVE(index);
+    if (!strcmp(name, "NUM_RES")) return SID_NUM_RES;
+    if (!strcmp(name, "RES_BASE")) return SID_RES_BASE;
+    if (!strcmp(name, "RES_STRIDE")) return SID_RES_STRIDE;
+    if (!strcmp(name, "RES_BLOCK")) return SID_RES(index);
+    if (!strcmp(name, "RES_WORD")) {
+        /* word 7 is reserved and has no name */
+        const unsigned words[] = {SID_RES_KP(index), SID_RES_KI(index), SID_RES_MAG(index),
+                                  SID_RES_DC(index), SID_RES_TRACK(index), SID_RES_ACQ(index),
+                                  SID_RES_SPEED_MAX(index), 0u, SID_RES_ANGLE(index),
+                                  SID_RES_SPEED(index), SID_RES_PSI(index), SID_RES_MAG_ST(index),
+                                  SID_RES_ERROR(index), SID_RES_FLAGS(index), SID_RES_DC_ST(index),
+                                  SID_RES_FAULT(index)};
+        return (int)words[word];
+    }
+    if (!strcmp(name, "RES_CFG_MASK")) {
+        const unsigned masks[] = {
+            SID_RES_GAIN_MANT_MASK | SID_RES_GAIN_SHIFT_MASK,
+            SID_RES_GAIN(0xFFFFu, 0x1Fu),
+            SID_RES_MAG_MIN_MASK | SID_RES_MAG_MAX_MASK,
+            SID_RES_DC_LIMIT_MASK | SID_RES_DC_RAIL_CHECK,
+            SID_RES_TRACK_ERR_LIMIT_MASK | SID_RES_TRACK_VALID_COUNT_MASK,
+            SID_RES_ACQ_LIMIT_MASK,
+            0xFFFFFFFFu};
+        return (int)masks[index];
+    }
+    if (!strcmp(name, "RES_MAG_VALUE")) return (int)SID_RES_MAG_VALUE(index, word);
+    if (!strcmp(name, "RES_MAG_MAX_SHIFT")) return SID_RES_MAG_MAX_SHIFT;
+    if (!strcmp(name, "RES_GAIN_SHIFT_SHIFT")) return SID_RES_GAIN_SHIFT_SHIFT;
+    if (!strcmp(name, "RES_TRACK_VALID_COUNT_SHIFT")) return SID_RES_TRACK_VALID_COUNT_SHIFT;
+    if (!strcmp(name, "RES_DC_RAIL_CHECK")) return SID_RES_DC_RAIL_CHECK;
+    if (!strcmp(name, "RES_DC_ST_COS_SHIFT")) return SID_RES_DC_ST_COS_SHIFT;
+    if (!strcmp(name, "RES_PERIOD_MASK")) return SID_RES_PERIOD_MASK;
+    if (!strcmp(name, "RES_PERIOD_RESET")) return SID_RES_PERIOD_RESET;
+    if (!strcmp(name, "RES_PERIOD_MIN")) return SID_RES_PERIOD_MIN;
+    if (!strcmp(name, "RES_PERIOD_MAX")) return SID_RES_PERIOD_MAX;
+    if (!strcmp(name, "RES_AMPL_MASK")) return SID_RES_AMPL_MASK;
+    if (!strcmp(name, "RES_AMPL_MAX")) return SID_RES_AMPL_MAX;
+    if (!strcmp(name, "RES_CMD_COMMIT")) return SID_RES_CMD_COMMIT;
+    if (!strcmp(name, "RES_SET_OSR_SHIFT")) return SID_RES_SET_OSR_SHIFT;
+    if (!strcmp(name, "RES_SET_OSR_MASK")) return SID_RES_SET_OSR_MASK;
+    if (!strcmp(name, "RES_SET_DELAY_SHIFT")) return SID_RES_SET_DELAY_SHIFT;
+    if (!strcmp(name, "RES_SET_DELAY_MASK")) return (int)SID_RES_SET_DELAY_MASK;
+    if (!strcmp(name, "RES_SET_RESET")) return SID_RES_SET_RESET;
+    if (!strcmp(name, "RES_SET_VALUE")) return (int)SID_RES_SET_VALUE(index, word);
+    if (!strcmp(name, "RES_OSR_MIN")) return SID_RES_OSR_MIN;
+    if (!strcmp(name, "RES_OSR_MAX")) return SID_RES_OSR_MAX;
+    if (!strcmp(name, "RES_STATE_ON")) return SID_RES_STATE_ON(index);
+    if (!strcmp(name, "RES_STATE_VALID")) return SID_RES_STATE_VALID(index);
+    if (!strcmp(name, "RES_STATE_RUNNING")) return SID_RES_STATE_RUNNING;
+    if (!strcmp(name, "RES_FLAGS")) {
+        const unsigned bits[] = {SID_RES_FLAGS_ON, SID_RES_FLAGS_VALID, SID_RES_FLAGS_SETTLED,
+                                 SID_RES_FLAGS_ACQUIRING, SID_RES_FLAGS_FAULT};
+        return (int)bits[index];
+    }
+    if (!strcmp(name, "RES_FLAGS_FAULTS_SHIFT")) return SID_RES_FLAGS_FAULTS_SHIFT;
+    if (!strcmp(name, "RES_FLAGS_FAULTS_MASK")) return SID_RES_FLAGS_FAULTS_MASK;
+    if (!strcmp(name, "RES_FLAGS_UPDATES_SHIFT")) return SID_RES_FLAGS_UPDATES_SHIFT;
+    if (!strcmp(name, "RES_FLAGS_UPDATES_MASK")) return (int)SID_RES_FLAGS_UPDATES_MASK;
+    if (!strcmp(name, "RES_FAULT_BIT")) {
+        const unsigned bits[] = {SID_RES_FAULT_MAG_LOW, SID_RES_FAULT_MAG_HIGH, SID_RES_FAULT_RAIL,
+                                 SID_RES_FAULT_DC, SID_RES_FAULT_TRACK, SID_RES_FAULT_SPEED,
+                                 SID_RES_FAULT_ACQ, SID_RES_FAULT_CHANNEL};
+        return (int)bits[index];
+    }
+    if (!strcmp(name, "AX_CTRL_LEND")) return SID_AX_CTRL_LEND;
+    if (!strcmp(name, "AX_CTRL_RES_SOURCE")) return SID_AX_CTRL_RES_SOURCE;
+    if (!strcmp(name, "AX_CTRL_LENDER_SHIFT")) return SID_AX_CTRL_LENDER_SHIFT;
+    if (!strcmp(name, "AX_CTRL_LENDER_MASK")) return SID_AX_CTRL_LENDER_MASK;
+    if (!strcmp(name, "AX_CTRL_PAIR")) return SID_AX_CTRL_PAIR;
+    if (!strcmp(name, "AX_CTRL_RESOLVER")) return SID_AX_CTRL_RESOLVER(index);
     return -1;
 }

@@ -96,7 +96,14 @@ module tb_host;
       for (int w = 0; w < ST_DP_WORDS; w++) cfg.dp_status[n][w] = status_value(5, n, w);
       for (int w = 0; w < ST_HYST_WORDS; w++) cfg.hyst_status[n][w] = status_value(6, n, w);
     end
-    for (int w = 0; w < PM_COUNT_WORDS; w++) cfg.pm_count[w] = '0;
+    for (int w = 0; w < PM_COUNT_WORDS; w++) cfg.pm_count[w] = 32'h0C00_0000 | 32'(w * 7);
+    for (int r = 0; r < NUM_RES; r++) begin
+      for (int w = 0; w < RES_STATUS_WORDS; w++) cfg.res_status[r][w] = status_value(7, r, w);
+      cfg.evt_res_fault[r] = '0;
+    end
+    cfg.evt_res_valid = '0;
+    cfg.res_apply = 1'b0;
+    cfg.res_state = 32'h0000_0000;
     cfg.apply = '0;
     cfg.coef_valid = 4'b0101;
     cfg.glb_status = '0;
@@ -632,6 +639,8 @@ module tb_host;
     join
   endtask
 
+  `include "tb_host_res_tests.svh"
+
   initial begin
     int seed;
     errors = 0;
@@ -665,6 +674,13 @@ module tb_host;
     test_window_host_reset();
     test_window_after_abandon();
     test_first_cycle_after_reset();
+    test_lend_rules();
+    test_lend_random();
+    test_res_map();
+    test_res_commit_ranges();
+    test_res_apply();
+    test_res_fault();
+    test_res_resets();
 
     check(stray_requests == 0, $sformatf("%0d window requests while busy", stray_requests));
     check(u_apb.errors == 0, "bus master errors");

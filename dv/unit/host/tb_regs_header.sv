@@ -9,6 +9,8 @@ module tb_regs_header;
 
   int errors;
   int checks;
+  int status_words[] = '{RES_ST_ANGLE, RES_ST_SPEED, RES_ST_PSI, RES_ST_MAG, RES_ST_ERROR,
+                         RES_ST_FLAGS, RES_ST_DC};
 
   task automatic check(input string name, input int index, input int word, input longint expected);
     int header;
@@ -40,6 +42,105 @@ module tb_regs_header;
     end
     check("GLB_IRQ", 0, 0, 1 << GLB_IRQ_CAP_TRIGGERED);
     check("GLB_IRQ", 1, 0, 1 << GLB_IRQ_PARKED);
+    check("GLB_IRQ_RES", 0, 0, 1 << GLB_IRQ_RES_FAULT);
+    check("GLB_IRQ_RES", 1, 0, 1 << GLB_IRQ_RES_VALID);
+    check("PM_COUNT_WORDS", 0, 0, PM_COUNT_WORDS);
+    check("PM_COUNT_INDEX", 0, 0, PM_COUNT_TOTAL);
+    check("PM_COUNT_INDEX", 1, 0, PM_COUNT_DP);
+    check("PM_COUNT_INDEX", 2, 0, PM_COUNT_CORDIC);
+    check("PM_COUNT_INDEX", 3, 0, PM_COUNT_FILTER0);
+    check("PM_COUNT_INDEX", 4, 0, PM_COUNT_CAP);
+    check("PM_COUNT_INDEX", 5, 0, PM_COUNT_MOD0);
+    check("PM_COUNT_INDEX", 6, 0, PM_COUNT_RES);
+
+    // resolver set and state
+    check("RES_PERIOD", 0, 0, REG_RES_PERIOD);
+    check("RES_AMPL", 0, 0, REG_RES_AMPL);
+    check("RES_CMD", 0, 0, REG_RES_CMD);
+    check("RES_PERIOD_ACTIVE", 0, 0, REG_RES_PERIOD_ACTIVE);
+    check("RES_STATE", 0, 0, REG_RES_STATE);
+    for (int index = 0; index < NUM_RES; index++) begin
+      check("RES_SET", index, 0, REG_RES_SET_BASE + 4 * index);
+      check("RES_SET_ACTIVE", index, 0, REG_RES_SET_ACTIVE_BASE + 4 * index);
+    end
+    check("RES_PERIOD_MASK", 0, 0, (1 << RES_PERIOD_W) - 1);
+    check("RES_PERIOD_RESET", 0, 0, RES_PERIOD_RESET);
+    check("RES_PERIOD_MIN", 0, 0, RES_PERIOD_MIN);
+    check("RES_PERIOD_MAX", 0, 0, RES_PERIOD_MAX);
+    check("RES_AMPL_MASK", 0, 0, (1 << RES_AMPL_W) - 1);
+    check("RES_AMPL_MAX", 0, 0, 'h6666);
+    check("RES_CMD_COMMIT", 0, 0, 1 << RES_CMD_COMMIT);
+    check("RES_SET_OSR_SHIFT", 0, 0, RES_SET_OSR_LSB);
+    check("RES_SET_OSR_MASK", 0, 0, ((1 << OSR_W) - 1) << RES_SET_OSR_LSB);
+    check("RES_SET_DELAY_SHIFT", 0, 0, RES_SET_DELAY_LSB);
+    check("RES_SET_DELAY_MASK", 0, 0, ((1 << RES_DELAY_W) - 1) << RES_SET_DELAY_LSB);
+    check("RES_SET_DELAY_MASK", 0, 0, RES_SET_MASK & ~(((1 << OSR_W) - 1) << RES_SET_OSR_LSB));
+    check("RES_SET_RESET", 0, 0, RES_SET_RESET);
+    check("RES_SET_VALUE", 250, 0, RES_SET_RESET);
+    check("RES_SET_VALUE", 'h3FF, 'h1FFFF, RES_SET_MASK);
+    check("RES_SET_VALUE", 125, 1234, (1234 << RES_SET_DELAY_LSB) | (125 << RES_SET_OSR_LSB));
+    check("RES_OSR_MIN", 0, 0, OSR_MIN);
+    check("RES_OSR_MAX", 0, 0, OSR_MAX);
+    for (int index = 0; index < NUM_RES; index++) begin
+      check("RES_STATE_ON", index, 0, 1 << (RES_STATE_ON_LSB + index));
+      check("RES_STATE_VALID", index, 0, 1 << (RES_STATE_VALID_LSB + index));
+    end
+    check("RES_STATE_RUNNING", 0, 0, 1 << RES_STATE_RUNNING);
+
+    // resolver blocks
+    check("NUM_RES", 0, 0, NUM_RES);
+    check("RES_BASE", 0, 0, REG_RES_BASE);
+    check("RES_STRIDE", 0, 0, RES_STRIDE);
+    for (int index = 0; index < NUM_RES; index++) begin
+      int base;
+      base = REG_RES_BASE + RES_STRIDE * index;
+      check("RES_BLOCK", index, 0, base);
+      for (int word = 0; word < RES_CFG_WORDS - 1; word++) begin
+        check("RES_WORD", index, word, base + 4 * word);
+      end
+      for (int word = 0; word < RES_STATUS_WORDS; word++) begin
+        check("RES_WORD", index, RES_STATUS_FIRST + word, base + 4 * (RES_STATUS_FIRST + word));
+      end
+      check("RES_WORD", index, RES_FAULT_WORD, base + 4 * RES_FAULT_WORD);
+    end
+    check("RES_WORD", 0, RES_CFG_KP, REG_RES_BASE + 4 * RES_CFG_KP);
+    check("RES_WORD", 0, RES_CFG_KI, REG_RES_BASE + 4 * RES_CFG_KI);
+    check("RES_WORD", 0, RES_CFG_MAG, REG_RES_BASE + 4 * RES_CFG_MAG);
+    check("RES_WORD", 0, RES_CFG_DC, REG_RES_BASE + 4 * RES_CFG_DC);
+    check("RES_WORD", 0, RES_CFG_TRACK, REG_RES_BASE + 4 * RES_CFG_TRACK);
+    check("RES_WORD", 0, RES_CFG_ACQ, REG_RES_BASE + 4 * RES_CFG_ACQ);
+    check("RES_WORD", 0, RES_CFG_SPEED, REG_RES_BASE + 4 * RES_CFG_SPEED);
+    foreach (status_words[index]) begin
+      check("RES_WORD", 0, RES_STATUS_FIRST + status_words[index],
+            REG_RES_BASE + 4 * (RES_STATUS_FIRST + status_words[index]));
+    end
+    for (int word = 0; word < RES_CFG_WORDS - 1; word++) begin
+      check("RES_CFG_MASK", word, 0, res_cfg_mask(word));
+    end
+    check("RES_MAG_VALUE", 'hFFFF, 'hFFFF, res_cfg_mask(RES_CFG_MAG));
+    check("RES_MAG_VALUE", 'h0012, 'h3400, 32'h3400_0012);
+    check("RES_MAG_MAX_SHIFT", 0, 0, 16);
+    check("RES_GAIN_SHIFT_SHIFT", 0, 0, 16);
+    check("RES_TRACK_VALID_COUNT_SHIFT", 0, 0, 16);
+    check("RES_DC_ST_COS_SHIFT", 0, 0, 16);
+    check("RES_DC_RAIL_CHECK", 0, 0, 1 << RES_DC_RAIL_CHECK);
+    check("RES_FLAGS", 0, 0, 1 << RES_FLAG_ON);
+    check("RES_FLAGS", 1, 0, 1 << RES_FLAG_VALID);
+    check("RES_FLAGS", 2, 0, 1 << RES_FLAG_SETTLED);
+    check("RES_FLAGS", 3, 0, 1 << RES_FLAG_ACQUIRING);
+    check("RES_FLAGS", 4, 0, 1 << RES_FLAG_FAULT);
+    check("RES_FLAGS_FAULTS_SHIFT", 0, 0, RES_FLAG_NOW_LSB);
+    check("RES_FLAGS_FAULTS_MASK", 0, 0, ((1 << RES_FAULT_W) - 1) << RES_FLAG_NOW_LSB);
+    check("RES_FLAGS_UPDATES_SHIFT", 0, 0, RES_FLAG_UPDATES_LSB);
+    check("RES_FLAGS_UPDATES_MASK", 0, 0, 32'hFFFF_FFFF << RES_FLAG_UPDATES_LSB);
+    check("RES_FAULT_BIT", 0, 0, 1 << RES_FAULT_MAG_LOW);
+    check("RES_FAULT_BIT", 1, 0, 1 << RES_FAULT_MAG_HIGH);
+    check("RES_FAULT_BIT", 2, 0, 1 << RES_FAULT_RAIL);
+    check("RES_FAULT_BIT", 3, 0, 1 << RES_FAULT_DC);
+    check("RES_FAULT_BIT", 4, 0, 1 << RES_FAULT_TRACK);
+    check("RES_FAULT_BIT", 5, 0, 1 << RES_FAULT_SPEED);
+    check("RES_FAULT_BIT", 6, 0, 1 << RES_FAULT_ACQ);
+    check("RES_FAULT_BIT", 7, 0, 1 << RES_FAULT_CHANNEL);
 
     // axis blocks
     for (int axis = 0; axis < NUM_AXES; axis++) begin
@@ -99,6 +200,15 @@ module tb_regs_header;
     check("AX_CTRL_SAFE", 0, 0, 1 << AX_CTRL_SAFE);
     check("AX_CTRL_ANGLE_SRC", 0, 0, 1 << AX_CTRL_ANGLE_SRC);
     check("AX_CTRL_CAPTURE", 0, 0, 1 << AX_CTRL_CAPTURE);
+    check("AX_CTRL_LEND", 0, 0, 1 << AX_CTRL_LEND);
+    check("AX_CTRL_RES_SOURCE", 0, 0, 1 << AX_CTRL_RES_SOURCE);
+    check("AX_CTRL_LENDER_SHIFT", 0, 0, AX_CTRL_LENDER_LSB);
+    check("AX_CTRL_LENDER_MASK", 0, 0, ((1 << AXIS_W) - 1) << AX_CTRL_LENDER_LSB);
+    check("AX_CTRL_PAIR", 0, 0, 1 << AX_CTRL_PAIR);
+    for (int index = 0; index < NUM_RES; index++) begin
+      check("AX_CTRL_RESOLVER", index, 0, ((index / PAIRS_PER_AXIS) << AX_CTRL_LENDER_LSB) |
+            ((index % PAIRS_PER_AXIS) << AX_CTRL_PAIR));
+    end
     check("AX_CMD_COMMIT", 0, 0, 1 << AX_CMD_COMMIT);
     check("AX_CMD_REARM", 0, 0, 1 << AX_CMD_REARM);
     check("AX_CMD_COEF_VALID", 0, 0, 1 << AX_CMD_COEF_VALID);

@@ -1,0 +1,79 @@
+module sid_host_checker
+  import sid_pkg::*;
+(
+    input logic clk_i,
+    input logic presetn_i,
+    input logic take,
+    input sid_word_t ax_ctrl[NUM_AXES],
+    input logic commit_write,
+    input logic set_ok,
+    input logic set_in_range,
+    input logic [RES_PERIOD_W-1:0] period,
+    input sid_word_t set_shadow[NUM_RES],
+    input logic [DIV_W-1:0] sdm_div,
+    input logic [DIV_W+1:0] div_times3
+);
+
+  logic [NUM_AXES-1:0] lends;
+  logic [NUM_AXES-1:0] enabled_lenders;
+  logic [NUM_AXES-1:0] bad_source;
+  logic [NUM_AXES-1:0] shared_resolver;
+  logic three_lenders;
+  logic marks_fit;
+
+  always_comb begin
+    for (int n = 0; n < NUM_AXES; n++) begin
+      logic [AXIS_W-1:0] lender;
+      lender = ax_ctrl[n][AX_CTRL_LENDER_LSB+:AXIS_W];
+      lends[n] = ax_ctrl[n][AX_CTRL_LEND];
+      enabled_lenders[n] = lends[n] && ax_ctrl[n][AX_CTRL_ENABLE];
+      bad_source[n] = ax_ctrl[n][AX_CTRL_RES_SOURCE]
+                   && (lender == AXIS_W'(n) || !ax_ctrl[lender][AX_CTRL_LEND]);
+      shared_resolver[n] = 1'b0;
+      for (int m = n + 1; m < NUM_AXES; m++) begin
+        shared_resolver[n] |= ax_ctrl[n][AX_CTRL_RES_SOURCE] && ax_ctrl[m][AX_CTRL_RES_SOURCE]
+            && ax_ctrl[n][AX_CTRL_PAIR+:1] == ax_ctrl[m][AX_CTRL_PAIR+:1]
+            && ax_ctrl[n][AX_CTRL_LENDER_LSB+:AXIS_W] == ax_ctrl[m][AX_CTRL_LENDER_LSB+:AXIS_W];
+      end
+    end
+    marks_fit = 1'b1;
+    for (int r = 0; r < NUM_RES; r++) begin
+      marks_fit &= 32'(div_times3) * 32'(set_shadow[r][OSR_W-1:0]) <= 32'(period);
+    end
+    three_lenders = 1'b0;
+    for (int n = 0; n < NUM_AXES; n++) begin
+      three_lenders |= lends == (~(NUM_AXES'(1) << n)) || lends == '1;
+    end
+  end
+
+  // lending rules hold on the registers
+  assert property (@(posedge clk_i) disable iff (!presetn_i) enabled_lenders == '0)
+  else $error("a lending axis is enabled");
+
+  assert property (@(posedge clk_i) disable iff (!presetn_i) !three_lenders)
+  else $error("more than two axes lend");
+
+  assert property (@(posedge clk_i) disable iff (!presetn_i) bad_source == '0)
+  else $error("an axis takes its angle from a resolver that does not exist");
+
+  assert property (@(posedge clk_i) disable iff (!presetn_i) shared_resolver == '0)
+  else $error("two axes take their angle from one resolver");
+
+  // the copy of 3 x DIV follows SDM_DIV, clamped to 16..40
+  assert property (@(posedge clk_i) disable iff (!presetn_i) 32'(div_times3) == 3 * (
+      sdm_div < DIV_MIN ? DIV_MIN : sdm_div > DIV_MAX ? DIV_MAX : 32'(sdm_div)))
+  else $error("3 x DIV differs from SDM_DIV");
+
+  // the registered range check is current whenever a commit is decided
+  assert property (@(posedge clk_i) disable iff (!presetn_i) take && commit_write |->
+      set_ok == set_in_range)
+  else $error("commit decided on a stale range check");
+
+  // the carry-save product agrees with a plain multiply
+  assert property (@(posedge clk_i) disable iff (!presetn_i) set_in_range |-> marks_fit)
+  else $error("shadow set taken as in range with 3 x OSR x DIV above the period");
+
+  assert property (@(posedge clk_i) disable iff (!presetn_i) take |=> !take)
+  else $error("transfers taken in consecutive cycles");
+
+endmodule

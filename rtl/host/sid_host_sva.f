@@ -1,0 +1,2 @@
+rtl/host/sid_host_checker.sv
+rtl/host/sid_host_bind.sv
