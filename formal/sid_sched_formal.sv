@@ -28,6 +28,7 @@ module sid_sched_formal
     input logic [AXIS_W-1:0] res_axis,
     input sid_pair_e res_pair,
     input logic [EVENT_TAG_W-1:0] res_tag,
+    input logic [NUM_AXES-1:0] angle_valid,
     input logic [NUM_AXES-1:0] compares_ready,
     input logic [NUM_AXES-1:0] vref_valid,
     input logic job_busy,
@@ -86,6 +87,7 @@ module sid_sched_formal
     angle.res_tag = res_tag;
     angle.res_sin = '0;
     angle.res_cos = '0;
+    angle.valid = angle_valid;
     job.busy = job_busy;
     job.done = job_done;
     trip.tripped = tripped;
@@ -349,6 +351,7 @@ module sid_sched_formal
   logic [NUM_AXES-1:0] out_seen;
   logic [NUM_AXES-1:0] pairs_q;
   logic [NUM_AXES-1:0] coef_valid_q;
+  logic [NUM_AXES-1:0] angle_valid_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -377,6 +380,7 @@ module sid_sched_formal
     end
     pairs_q <= park_seen & out_seen;
     coef_valid_q <= cfg.coef_valid;
+    angle_valid_q <= angle_valid;
   end
 
   always_comb begin
@@ -393,6 +397,7 @@ module sid_sched_formal
     `SID_PROVEN(!checking || !(u_sched.slot_trig[n] && u_sched.slot_out[n]) || out_seen[n]);
     `SID_PROVEN(!checking || !issued[n] || pairs_q[n]);
     `SID_PROVEN(!checking || !issued[n] || coef_valid_q[n]);
+    `SID_PROVEN(!checking || !issued[n] || angle_valid_q[n]);
   end
 
   // earliest deadline first, by slack, among the slots that may be picked

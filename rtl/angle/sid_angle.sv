@@ -10,7 +10,8 @@ module sid_angle
     sid_cfg_if.angle cfg,
     sid_event_if.angle events,
     sid_angle_if.angle angle,
-    sid_fault_if.angle fault
+    sid_fault_if.angle fault,
+    sid_res_if.angle res
 );
 
   localparam int CPR_W = 24;
@@ -43,6 +44,13 @@ module sid_angle
   localparam int HALL_CHECK_BIT = 27;
   localparam int TIMEOUT_LSB = 8;
 
+  // status words and flags
+  localparam int ST_THETA = 2;
+  localparam int ST_OMEGA = 3;
+  localparam int ST_FLAGS = 4;
+  localparam int FLAG_READY = 0;
+  localparam int FLAG_CFG_ERROR = 1;
+
   logic [NUM_AXES-1:0] einc_request;
   logic [NUM_AXES-1:0] einc_grant;
   logic [NUM_AXES-1:0] einc_done;
@@ -56,6 +64,14 @@ module sid_angle
   logic [EINC_W-1:0] einc[NUM_AXES];
   logic div_overflow;
   logic [QUOTIENT_W-1:0] div_quotient;
+  sid_angle_t encoder_theta[NUM_AXES];
+  sid_omega_t encoder_omega[NUM_AXES];
+  sid_word_t encoder_status[NUM_AXES][ST_ENC_WORDS];
+  sid_angle_t resolver_theta[NUM_AXES];
+  sid_omega_t resolver_omega[NUM_AXES];
+  logic [NUM_AXES-1:0] resolver_fault;
+  logic [POLE_W-1:0] pole_pairs[NUM_AXES];
+  sid_angle_t angle_offset[NUM_AXES];
   sid_angle_t theta[NUM_AXES];
   sid_omega_t omega[NUM_AXES];
   logic [CYCLES_W-1:0] event_delay[NUM_AXES];
@@ -82,8 +98,8 @@ module sid_angle
         .enc_z_i(enc_z_i[n]),
         .hall_i(hall_i[3*n+:3]),
         .cpr_i(cfg.cfg[n][ENC_CPR][CPR_W-1:0]),
-        .pole_pairs_i(cfg.cfg[n][ENC_POLES][POLE_W-1:0]),
-        .offset_i(cfg.cfg[n][ENC_OFFSET]),
+        .pole_pairs_i(pole_pairs[n]),
+        .offset_i(angle_offset[n]),
         .glitch_i(cfg.cfg[n][ENC_FILTER][GLITCH_W-1:0]),
         .index_tol_i(cfg.cfg[n][ENC_INDEX][CPR_W-1:0]),
         .index_check_i(cfg.cfg[n][ENC_INDEX][INDEX_CHECK_BIT]),
@@ -106,22 +122,62 @@ module sid_angle
         .einc_o(einc[n]),
         .result_overflow_i(div_overflow),
         .result_i(div_quotient),
-        .theta_o(theta[n]),
-        .omega_o(omega[n]),
+        .theta_o(encoder_theta[n]),
+        .omega_o(encoder_omega[n]),
         .index_o(index[n]),
         .fault_o(encoder_fault[n]),
-        .status_o(cfg.enc_status[n])
+        .status_o(encoder_status[n])
     );
 
+    assign pole_pairs[n] = cfg.cfg[n][ENC_POLES][POLE_W-1:0];
+    assign angle_offset[n] = cfg.cfg[n][ENC_OFFSET];
     assign event_delay[n] = cfg.cfg[n][PWM_EVENT_DELAY][CYCLES_W-1:0];
     assign advance[n] = cfg.cfg[n][ENC_ADVANCE][CYCLES_W-1:0];
-    assign latency[n] = LATENCY_W'(cfg.cfg[n][ENC_FILTER][GLITCH_W-1:0]) +
-        LATENCY_W'(unsigned'(PIN_LATENCY));
-    assign angle.omega[n] = omega[n];
+  end
+
+  // resolver source
+  sid_angle_resolver #(
+      .POLE_W(POLE_W)
+  ) u_resolver (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .source_i(cfg.res_source),
+      .select_i(cfg.res_select),
+      .on_i(cfg.res_on),
+      .pole_pairs_i(pole_pairs),
+      .offset_i(angle_offset),
+      .res(res),
+      .theta_o(resolver_theta),
+      .omega_o(resolver_omega),
+      .valid_o(angle.valid),
+      .fault_o(resolver_fault)
+  );
+
+  // The resolver angle already stands for its own cycle, so its axes take no pin latency.
+  always_comb begin
+    for (int n = 0; n < NUM_AXES; n++) begin
+      cfg.enc_status[n] = encoder_status[n];
+      if (cfg.res_source[n]) begin
+        theta[n] = resolver_theta[n];
+        omega[n] = resolver_omega[n];
+        latency[n] = '0;
+        fault.encoder[n] = resolver_fault[n];
+        cfg.enc_status[n][ST_THETA] = resolver_theta[n];
+        cfg.enc_status[n][ST_OMEGA] = $unsigned(resolver_omega[n]);
+        cfg.enc_status[n][ST_FLAGS][FLAG_READY] = angle.valid[n];
+        cfg.enc_status[n][ST_FLAGS][FLAG_CFG_ERROR] = (pole_pairs[n] == '0);
+      end else begin
+        theta[n] = encoder_theta[n];
+        omega[n] = encoder_omega[n];
+        latency[n] = LATENCY_W'(cfg.cfg[n][ENC_FILTER][GLITCH_W-1:0]) +
+            LATENCY_W'(unsigned'(PIN_LATENCY));
+        fault.encoder[n] = encoder_fault[n];
+      end
+      angle.omega[n] = omega[n];
+    end
   end
 
   assign cfg.evt_index = index;
-  assign fault.encoder = encoder_fault;
 
   // divider arbitration, increments first, then speed round-robin
   typedef enum logic {

@@ -56,3 +56,22 @@ bind sid_cordic sid_cordic_checker u_sid_cordic_checker (
     .last_step(last_step),
     .corr_valid(corr_valid_q)
 );
+
+bind sid_angle_resolver sid_angle_resolver_checker #(
+    .POLE_W(POLE_W)
+) u_sid_angle_resolver_checker (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .source(source_i),
+    .select(select_i),
+    .on(on_i),
+    .pole_pairs(pole_pairs_i),
+    .offset_step(offset_step_q),
+    .angle_valid(res.angle_valid),
+    .clear(clear),
+    .write(write),
+    .write_axis(travel_axis_q),
+    .theta(theta_o),
+    .omega(omega_q),
+    .valid(valid_q)
+);

@@ -39,7 +39,11 @@ module sid_angle_multiplier #(
   logic [OUT_W-1:0] tree[ROWS];
   logic [OUT_W-1:0] tree_next[ROWS];
 
-  assign a_wide = OUT_W'(a_i);
+  if (OUT_W == A_W) begin : g_same
+    assign a_wide = a_i;
+  end else begin : g_resize
+    assign a_wide = OUT_W'(a_i);
+  end
 
   // partial products, the top bit of b weighing -2^(B_W-1)
   always_comb begin

@@ -1,4 +1,5 @@
 rtl/angle/sid_angle_checker.sv
 rtl/angle/sid_angle_axis_checker.sv
+rtl/angle/sid_angle_resolver_checker.sv
 rtl/angle/sid_cordic_checker.sv
 rtl/angle/sid_angle_bind.sv

@@ -128,8 +128,8 @@ module sid_sched
       trigger[n] = events.job_event[n] && cfg.axis_enable[n] && !pm.parked;
       slot_clear[n] = !cfg.axis_enable[n] || pm.parked;
       complete[n] = slot_trig[n] && slot_samples[n] && slot_park[n] && slot_out[n];
-      skip[n] = complete[n] && (sample_bad[n] || !coef_valid_q[n]);
-      ready[n] = complete[n] && !sample_bad[n] && coef_valid_q[n];
+      skip[n] = complete[n] && (sample_bad[n] || !coef_valid_q[n] || !angle.valid[n]);
+      ready[n] = complete[n] && !sample_bad[n] && coef_valid_q[n] && angle.valid[n];
       result_here[n] = angle.res_valid && (angle.res_axis == AXIS_W'(unsigned'(n)));
       pair_stale[n] = result_here[n] && (angle.res_tag != event_tag_q[n]);
       pair_park[n] = result_here[n] && !pair_stale[n] && (angle.res_pair == PAIR_PARK);

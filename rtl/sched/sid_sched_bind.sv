@@ -45,6 +45,7 @@ bind sid_sched sid_sched_checker u_sid_sched_checker (
     .res_tag(angle.res_tag),
     .res_sin(angle.res_sin),
     .res_cos(angle.res_cos),
+    .angle_valid(angle.valid),
     .slot_trig(slot_trig),
     .ready(ready),
     .reserve_valid(reserve_valid),

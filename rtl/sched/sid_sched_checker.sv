@@ -42,6 +42,7 @@ module sid_sched_checker
     input logic [EVENT_TAG_W-1:0] res_tag,
     input sid_trig_t res_sin,
     input sid_trig_t res_cos,
+    input logic [NUM_AXES-1:0] angle_valid,
     input logic [NUM_AXES-1:0] slot_trig,
     input logic [NUM_AXES-1:0] ready,
     input logic reserve_valid,
@@ -327,6 +328,12 @@ module sid_sched_checker
 
     assert property (@(posedge clk_i) disable iff (!rst_ni) issue_control[n] |-> coef_valid[n])
     else $error("axis %0d issued without valid coefficients", n);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) issue_control[n] |-> angle_valid[n])
+    else $error("axis %0d issued without a valid angle", n);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !angle_valid[n] |-> !ready[n])
+    else $error("axis %0d slot ready without a valid angle", n);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         issue_control[n] && !reserve_valid |-> passed_over[n] == '0)

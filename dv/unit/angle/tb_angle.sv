@@ -38,6 +38,7 @@ module tb_angle;
   sid_event_if events ();
   sid_angle_if angle ();
   sid_fault_if fault ();
+  sid_res_if res ();
 
   initial begin
     clk = 1'b0;
@@ -54,7 +55,8 @@ module tb_angle;
       .cfg(cfg.angle),
       .events(events.angle),
       .angle(angle.angle),
-      .fault(fault.angle)
+      .fault(fault.angle),
+      .res(res.angle)
   );
 
   assign angle.req_ready = ready;
@@ -193,8 +195,12 @@ module tb_angle;
       if (check_theta[n]) begin
         real error;
         real limit;
-        error = angle_error(n, cfg.enc_status[n][ST_THETA],
-                            true_angle(n, place_history[n][(step-1-7-glitch[n])%HISTORY]));
+        error = angle_error(
+          n,
+          cfg.enc_status[n][ST_THETA],
+          true_angle(
+            n, place_history[n][(step-1-7-glitch[n])%HISTORY])
+        );
         if (error < 0) error = -error;
         if (error > theta_error_max) theta_error_max = error;
         limit = 1.0 + 2.0 * real'(speed_num[n] < 0 ? -speed_num[n] : speed_num[n]) / real'(speed_den[n]);
@@ -282,6 +288,11 @@ module tb_angle;
            "axis %0d: %s angle 0x%08h is %0.3f counts from the model", n, name, value, error));
   endtask
 
+  // a resolver angle stands for its own cycle
+  function automatic longint pin_latency(input int n);
+    return cfg.res_source[n] ? 0 : longint'(glitch[n] + 7);
+  endfunction
+
   function automatic longint project(input longint theta, input longint omega,
                                      input longint cycles);
     return modulo(theta + ((omega * cycles + 128) >>> 8), 64'h1_0000_0000);
@@ -362,8 +373,8 @@ module tb_angle;
         theta = longint'(cfg.enc_status[n][ST_THETA]);
         omega = longint'(angle.omega[n]);
         if (events.sample_event[n]) begin
-          vertex_expected[n] = project(
-              theta, omega, longint'(glitch[n] + 7) - longint'(cfg.cfg[n][PWM_DELAY][15:0]));
+          vertex_expected[n] =
+              project(theta, omega, pin_latency(n) - longint'(cfg.cfg[n][PWM_DELAY][15:0]));
           vertex_true[n] =
               true_angle(n, place_history[n][(step-1-int'(cfg.cfg[n][PWM_DELAY][15:0]))%HISTORY]);
         end
@@ -371,8 +382,8 @@ module tb_angle;
           if ((park_waiting[n] || out_waiting[n]) && !replace_allowed)
             fail($sformatf("axis %0d: job before the last requests", n));
           park_expected[n] = vertex_expected[n];
-          out_expected[n] = project(
-              theta, omega, longint'(cfg.cfg[n][ENC_ADVANCE][15:0]) + longint'(glitch[n] + 7));
+          out_expected[n] =
+              project(theta, omega, longint'(cfg.cfg[n][ENC_ADVANCE][15:0]) + pin_latency(n));
           park_true[n] = vertex_true[n];
           out_true[n] = true_angle(
             n,
@@ -961,6 +972,446 @@ module tb_angle;
     cfg.cfg[3][ENC_INDEX] = 0;
   endtask
 
+  // resolver source model: an update of cycle u shows from cycle u + 4 on
+  localparam longint OMEGA_LIMIT = 64'h7FFF_FFFF;
+  localparam longint ANGLE_WRAP = 64'h1_0000_0000;
+
+  typedef struct {
+    bit has;
+    longint base;
+    longint speed;
+    longint stamp;
+    longint land;
+  } res_track_t;
+
+  res_track_t res_shown[NUM_AXES];
+  res_track_t res_pending[NUM_AXES][$];
+  bit res_check[NUM_AXES];
+  int res_quiet[NUM_AXES];
+  int res_checks;
+  int res_wraps;
+  sid_angle_t res_last_theta[NUM_AXES];
+
+  function automatic longint saturate(input longint value);
+    if (value > OMEGA_LIMIT) return OMEGA_LIMIT;
+    if (value < -OMEGA_LIMIT) return -OMEGA_LIMIT;
+    return value;
+  endfunction
+
+  function automatic longint res_theta(input int n, input longint t);
+    longint offset;
+    offset = longint'(cfg.cfg[n][ENC_OFFSET]);
+    if (!res_shown[n].has) return offset;
+    return modulo(
+        res_shown[n].base + offset + floor_div(
+            res_shown[n].speed * (t - res_shown[n].stamp), 256
+        ),
+        ANGLE_WRAP
+    );
+  endfunction
+
+  // A fault level or a resolver that is off restarts the axis, and an update followed by a fault
+  // level failed its checks. Either way the angle waits at OFFSET for the next good update.
+  bit res_down_q[NUM_AXES];
+
+  always @(negedge clk) begin
+    #0.3;
+    for (int n = 0; n < NUM_AXES; n++) begin
+      if (res_check[n]) begin
+        int r;
+        bit down;
+        r = int'(cfg.res_select[n]);
+        down = res.fault[r] || !cfg.res_on[r];
+        if (down) begin
+          for (int e = res_pending[n].size() - 1; e >= 0; e--) begin
+            if (res_pending[n][e].land - 4 < longint'(cycle)) res_pending[n].delete(e);
+          end
+          res_shown[n].has = 1'b0;
+          if (!res_down_q[n]) res_quiet[n] = 2;
+        end
+        res_down_q[n] = down;
+      end
+      while (res_pending[n].size() != 0 && longint'(cycle) >= res_pending[n][0].land) begin
+        res_shown[n] = res_pending[n].pop_front();
+      end
+      if (res_check[n]) begin
+        if (res_quiet[n] > 0) begin
+          res_quiet[n]--;
+        end else begin
+          longint theta_expected;
+          longint omega_expected;
+          theta_expected = res_theta(n, longint'(cycle));
+          omega_expected = res_shown[n].has ? res_shown[n].speed : 0;
+          res_checks++;
+          if (cfg.enc_status[n][ST_THETA] != 32'(theta_expected))
+            fail($sformatf(
+                 "axis %0d cycle %0d: resolver theta 0x%08h, expected 0x%08h",
+                 n,
+                 cycle,
+                 cfg.enc_status[n][ST_THETA],
+                 32'(theta_expected)
+                 ));
+          if (longint'(angle.omega[n]) != omega_expected ||
+              cfg.enc_status[n][ST_OMEGA] != 32'(omega_expected))
+            fail($sformatf(
+                 "axis %0d cycle %0d: resolver omega %0d, status 0x%08h, expected %0d",
+                 n,
+                 cycle,
+                 angle.omega[n],
+                 cfg.enc_status[n][ST_OMEGA],
+                 omega_expected
+                 ));
+          if (omega_expected > 0 && cfg.enc_status[n][ST_THETA] < res_last_theta[n]) res_wraps++;
+          if (omega_expected < 0 && cfg.enc_status[n][ST_THETA] > res_last_theta[n]) res_wraps++;
+        end
+        res_last_theta[n] = cfg.enc_status[n][ST_THETA];
+      end
+    end
+  end
+
+  // the model forgets the axis's updates when its resolver restarts or is deselected
+  task automatic res_forget(input int n);
+    res_shown[n].has = 1'b0;
+    res_pending[n].delete();
+    res_quiet[n] = 2;
+  endtask
+
+  task automatic res_select(input int n, input int r);
+    cfg.res_select[n] = RES_W'(r);
+    cfg.res_source[n] = 1'b1;
+    aligned[n] = 1'b0;
+    check_theta[n] = 1'b0;
+    res_forget(n);
+    res_check[n] = 1'b1;
+  endtask
+
+  task automatic res_deselect(input int n);
+    cfg.res_source[n] = 1'b0;
+    res_check[n] = 1'b0;
+    res_forget(n);
+  endtask
+
+  // drives one update in the current cycle; the caller ends the pulse
+  task automatic drive_update(input int r, input sid_angle_t angle_value, input longint speed,
+                              input int age);
+    res.update_valid = 1'b1;
+    res.update_res   = RES_W'(r);
+    res.update_angle = angle_value;
+    res.update_speed = sid_omega_t'(speed);
+    res.update_age   = RES_AGE_W'(age);
+    for (int n = 0; n < NUM_AXES; n++) begin
+      if (cfg.res_source[n] && int'(cfg.res_select[n]) == r && cfg.res_on[r]) begin
+        longint poles;
+        res_track_t entry;
+        poles = longint'(cfg.cfg[n][ENC_POLES][7:0]);
+        entry.has = 1'b1;
+        entry.base = modulo(poles * longint'(angle_value), ANGLE_WRAP);
+        entry.speed = saturate(poles * speed);
+        entry.stamp = longint'(cycle) - longint'(age);
+        entry.land = longint'(cycle) + 4;
+        res_pending[n].push_back(entry);
+      end
+    end
+  endtask
+
+  task automatic send_update(input int r, input sid_angle_t angle_value, input longint speed,
+                             input int age);
+    drive_update(r, angle_value, speed, age);
+    @(negedge clk);
+    res.update_valid = 1'b0;
+  endtask
+
+  function automatic longint random_speed(input longint limit);
+    return longint'($urandom_range(2 * 32'(limit))) - limit;
+  endfunction
+
+  task automatic check_valid(input int n, input bit expected, input string name);
+    // READY keeps its encoder meaning on an encoder axis
+    if (angle.valid[n] !== expected ||
+        (cfg.res_source[n] && cfg.enc_status[n][ST_FLAGS][0] !== expected))
+      fail($sformatf(
+           "axis %0d: %s: angle valid %0b, READY %0b, expected %0b",
+           n,
+           name,
+           angle.valid[n],
+           cfg.enc_status[n][ST_FLAGS][0],
+           expected
+           ));
+  endtask
+
+  task automatic test_resolver_formula();
+    $display("resolver: angle and speed against the formula, ratio, offset, ages");
+    cfg.cfg[0][ENC_POLES] = 4;
+    cfg.cfg[0][ENC_OFFSET] = 32'h1234_5678;
+    cfg.res_on = 8'b0000_0010;
+    res.angle_valid = 8'b0000_0010;
+    res_select(0, 1);
+    wait_cycles(6);
+    if (angle.valid[0]) fail("resolver angle valid before the first update");
+    for (int round = 0; round < 60; round++) begin
+      int r;
+      r = (round % 7 == 3) ? 5 : 1;
+      if (round == 20) cfg.cfg[0][ENC_POLES] = 7;
+      if (round == 30) cfg.cfg[0][ENC_POLES] = 1;
+      if (round == 40) cfg.cfg[0][ENC_POLES] = 255;
+      send_update(r, $urandom(), random_speed((round < 40) ? 64'h0800_0000 : 64'h0080_0000),
+                  (round % 10 == 9) ? 65535 : $urandom_range(3000));
+      wait_cycles((round % 5 == 0) ? $urandom_range(3) : $urandom_range(400, 5));
+      if (round == 10 || round == 50) begin
+        cfg.cfg[0][ENC_OFFSET] = $urandom();
+        res_quiet[0] = 2;
+      end
+    end
+    wait_cycles(50);
+    check_valid(0, 1'b1, "after updates");
+    if (cfg.enc_status[0][ST_FLAGS][1]) fail("CFG_ERROR with POLE_PAIRS 255");
+    for (int n = 1; n < NUM_AXES; n++) check_valid(n, 1'b1, "encoder axis");
+  endtask
+
+  task automatic test_resolver_speed();
+    int wraps;
+    $display("resolver: wrap at high speed and saturation");
+    cfg.cfg[0][ENC_POLES] = 1;
+    wraps = res_wraps;
+    send_update(1, 32'hFFFF_F000, 64'h7FFF_0000, 12);
+    wait_cycles(3000);
+    send_update(1, 32'h0000_0100, -64'h7FFF_FFFF, 65535);
+    wait_cycles(3000);
+    cfg.cfg[0][ENC_POLES] = 3;
+    send_update(1, 32'h8000_0001, 64'd700_000_000, 65535);
+    wait_cycles(2000);
+    if (res_wraps - wraps < 12) fail($sformatf("only %0d wraps at high speed", res_wraps - wraps));
+
+    // saturation at the limits and at -2^31
+    cfg.cfg[0][ENC_POLES] = 255;
+    send_update(1, $urandom(), 64'd8421504, 100);
+    wait_cycles(20);
+    send_update(1, $urandom(), 64'd8421505, 100);
+    wait_cycles(20);
+    if (angle.omega[0] != 32'h7FFF_FFFF) fail("speed not saturated high");
+    send_update(1, $urandom(), -64'd8421505, 100);
+    wait_cycles(20);
+    if (angle.omega[0] != -32'sh7FFF_FFFF) fail("speed not saturated low");
+    send_update(1, $urandom(), 64'h7FFF_FFFF, 200);
+    wait_cycles(20);
+    cfg.cfg[0][ENC_POLES] = 2;
+    send_update(1, $urandom(), -64'h4000_0000, 300);
+    wait_cycles(20);
+    if (angle.omega[0] != -32'sh7FFF_FFFF) fail("-2^31 not saturated to -(2^31 - 1)");
+    send_update(1, $urandom(), 64'h3FFF_FFFF, 300);
+    wait_cycles(20);
+    if (angle.omega[0] != 32'h7FFF_FFFE) fail("largest unsaturated speed");
+  endtask
+
+  task automatic test_resolver_valid();
+    $display("resolver: angle valid, pole pairs 0 and the fault level");
+    cfg.cfg[0][ENC_POLES] = 5;
+    send_update(1, $urandom(), random_speed(64'h0100_0000), 40);
+    wait_cycles(10);
+    check_valid(0, 1'b1, "valid resolver");
+    res.angle_valid[1] = 1'b0;
+    wait_cycles(2);
+    check_valid(0, 1'b0, "resolver not valid");
+    send_update(1, $urandom(), random_speed(64'h0100_0000), 40);
+    wait_cycles(10);
+    check_valid(0, 1'b0, "update while the resolver is not valid");
+    res.angle_valid[1] = 1'b1;
+    wait_cycles(2);
+    check_valid(0, 1'b1, "resolver valid again");
+
+    // no pole pairs: configuration error, never valid, angle at OFFSET
+    cfg.cfg[0][ENC_POLES] = 0;
+    wait_cycles(2);
+    check_valid(0, 1'b0, "POLE_PAIRS 0");
+    if (!cfg.enc_status[0][ST_FLAGS][1]) fail("CFG_ERROR not set with POLE_PAIRS 0");
+    send_update(1, $urandom(), random_speed(64'h0100_0000), 40);
+    wait_cycles(10);
+    check_valid(0, 1'b0, "POLE_PAIRS 0 after an update");
+    cfg.cfg[0][ENC_POLES] = 5;
+    send_update(1, $urandom(), random_speed(64'h0100_0000), 40);
+    wait_cycles(10);
+    check_valid(0, 1'b1, "POLE_PAIRS 5 again");
+    if (cfg.enc_status[0][ST_FLAGS][1]) fail("CFG_ERROR stays with POLE_PAIRS 5");
+
+    // the fault level of the resolver, not the encoder flags, drives the trip cause
+    cfg.cfg[0][ENC_INDEX] = HALL_CHECK;
+    hall[2:0] = 3'b111;
+    wait_cycles(10);
+    if (fault.encoder[0]) fail("encoder flag reached the trip cause of a resolver axis");
+    @(negedge clk);
+    res.fault[1] = 1'b1;
+    #0.5;
+    if (!fault.encoder[0]) fail("resolver fault level did not reach the trip cause");
+    wait_cycles(3);
+    check_valid(0, 1'b0, "fault level");
+    send_update(1, $urandom(), random_speed(64'h0100_0000), 40);
+    wait_cycles(10);
+    if (!fault.encoder[0]) fail("fault level lost");
+    res.fault[5] = 1'b1;
+    res.fault[1] = 1'b0;
+    #0.5;
+    if (fault.encoder[0]) fail("fault of another resolver reached the axis");
+    res.fault[5] = 1'b0;
+
+    // the encoder flags return with the encoder source
+    res_deselect(0);
+    wait_cycles(3);
+    if (!fault.encoder[0]) fail("encoder flag lost with the encoder source");
+    check_valid(0, 1'b1, "encoder source");
+    hall[2:0] = 3'b001;
+    cfg.cfg[0][ENC_INDEX] = 0;
+    wait_cycles(10);
+    if (fault.encoder[0]) fail("hall flag stays on a valid code");
+  endtask
+
+  task automatic test_resolver_restart();
+    $display("resolver: restart, re-selection, resolver off, two axes");
+    cfg.cfg[0][ENC_POLES] = 3;
+    res_select(0, 1);
+    wait_cycles(4);
+    send_update(1, $urandom(), random_speed(64'h0100_0000), 100);
+    wait_cycles(20);
+
+    // the update whose check fails is not shown: the level rises in the cycle after it
+    drive_update(1, $urandom(), random_speed(64'h0100_0000), 100);
+    @(negedge clk);
+    res.update_valid = 1'b0;
+    res.fault[1] = 1'b1;
+    wait_cycles(200);
+    send_update(1, $urandom(), random_speed(64'h0100_0000), 100);
+    wait_cycles(100);
+    check_valid(0, 1'b0, "fault level");
+
+    // the first update after the restart: the level falls in the cycle after it
+    drive_update(1, $urandom(), random_speed(64'h0100_0000), 100);
+    @(negedge clk);
+    res.update_valid = 1'b0;
+    res.fault[1] = 1'b0;
+    wait_cycles(5);
+    check_valid(0, 1'b1, "after the restart");
+    wait_cycles(100);
+
+    // re-selection: the angle waits at OFFSET for the new resolver, the old one is ignored
+    cfg.res_on[2] = 1'b1;
+    res.angle_valid[2] = 1'b1;
+    send_update(1, $urandom(), random_speed(64'h0100_0000), 100);
+    res_select(0, 2);
+    wait_cycles(10);
+    check_valid(0, 1'b0, "selected resolver without an update");
+    send_update(1, $urandom(), random_speed(64'h0100_0000), 100);
+    wait_cycles(50);
+    send_update(2, $urandom(), random_speed(64'h0100_0000), 2000);
+    wait_cycles(10);
+    check_valid(0, 1'b1, "new resolver after its update");
+
+    // resolver off: no angle, not valid
+    @(negedge clk);
+    cfg.res_on[2] = 1'b0;
+    res.angle_valid[2] = 1'b0;
+    wait_cycles(5);
+    check_valid(0, 1'b0, "resolver off");
+    send_update(2, $urandom(), random_speed(64'h0100_0000), 100);
+    wait_cycles(20);
+    cfg.res_on[2] = 1'b1;
+    res.angle_valid[2] = 1'b1;
+    send_update(2, $urandom(), random_speed(64'h0100_0000), 100);
+    wait_cycles(20);
+
+    // two axes, updates in consecutive cycles and one of a resolver nobody takes
+    cfg.cfg[2][ENC_POLES] = 11;
+    cfg.cfg[2][ENC_OFFSET] = $urandom();
+    cfg.res_on[6] = 1'b1;
+    res.angle_valid[6] = 1'b1;
+    res_select(2, 6);
+    wait_cycles(4);
+    for (int round = 0; round < 30; round++) begin
+      @(negedge clk);
+      drive_update(2, $urandom(), random_speed(64'h0100_0000), $urandom_range(500));
+      @(negedge clk);
+      drive_update(6, $urandom(), random_speed(64'h0100_0000), $urandom_range(500));
+      @(negedge clk);
+      drive_update(3, $urandom(), random_speed(64'h0100_0000), $urandom_range(500));
+      @(negedge clk);
+      drive_update(6, $urandom(), random_speed(64'h0100_0000), $urandom_range(500));
+      @(negedge clk);
+      res.update_valid = 1'b0;
+      wait_cycles($urandom_range(60));
+    end
+    wait_cycles(20);
+    check_valid(0, 1'b1, "axis 0 beside axis 2");
+    check_valid(2, 1'b1, "axis 2 beside axis 0");
+  endtask
+
+  // vertex and output angles of a resolver axis take no pin latency
+  task automatic test_resolver_events();
+    int checked;
+    $display("resolver: event angles without pin latency");
+    checked = requests_checked;
+    cfg.cfg[0][ENC_ADVANCE] = 700;
+    cfg.cfg[0][PWM_DELAY] = 300;
+    cfg.cfg[2][ENC_ADVANCE] = 20;
+    cfg.cfg[2][PWM_DELAY] = 900;
+    for (int round = 0; round < 20; round++) begin
+      send_update(2, $urandom(), random_speed(64'h1000_0000), $urandom_range(500));
+      send_update(6, $urandom(), random_speed(64'h1000_0000), $urandom_range(500));
+      wait_cycles($urandom_range(10));
+      events.sample_event = 4'b0101;
+      events.job_event = 4'b0101;
+      @(negedge clk);
+      events.sample_event = '0;
+      events.job_event = '0;
+      wait_cycles(40);
+    end
+    if (requests_checked - checked != 80) fail("resolver axes: requests missing");
+    res_deselect(0);
+    res_deselect(2);
+    wait_cycles(10);
+  endtask
+
+  // A core reset drops the update that the axis holds, so the angle is not valid in reset nor
+  // after it until the first update that the axis takes.
+  task automatic test_resolver_reset();
+    $display("resolver: angle valid through a core reset");
+    cfg.cfg[0][ENC_POLES] = 3;
+    cfg.res_on[1] = 1'b1;
+    res.angle_valid[1] = 1'b1;
+    res_select(0, 1);
+    wait_cycles(4);
+    send_update(1, $urandom(), random_speed(64'h0100_0000), 100);
+    wait_cycles(10);
+    check_valid(0, 1'b1, "before the reset");
+
+    // reset with the resolver still valid, as after a reset of the core alone
+    res_check[0] = 1'b0;
+    for (int n = 0; n < NUM_AXES; n++) begin
+      check_theta[n] = 1'b0;
+      aligned[n] = 1'b0;
+    end
+    @(negedge clk);
+    rst_n = 1'b0;
+    for (int i = 0; i < 4; i++) begin
+      @(negedge clk);
+      #0.3;
+      if (angle.valid[0] !== 1'b0) fail($sformatf("axis 0: angle valid in reset cycle %0d", i + 1));
+    end
+    rst_n = 1'b1;
+    #0.3;
+    if (angle.valid[0] !== 1'b0) fail("axis 0: angle valid in the first cycle after reset");
+    for (int i = 0; i < 20; i++) begin
+      @(negedge clk);
+      #0.3;
+      if (angle.valid[0] !== 1'b0)
+        fail($sformatf("axis 0: angle valid %0d cycles after reset without an update", i + 2));
+    end
+
+    // the first update after the reset makes the angle valid again
+    send_update(1, $urandom(), random_speed(64'h0100_0000), 100);
+    wait_cycles(10);
+    check_valid(0, 1'b1, "first update after the reset");
+    res_deselect(0);
+    wait_cycles(10);
+  endtask
+
   initial begin
     errors = 0;
     cycle = 0;
@@ -974,8 +1425,25 @@ module tb_angle;
     events.sample_event = '0;
     events.job_event = '0;
     cfg.axis_enable = '1;
+    cfg.res_on = '0;
+    res_checks = 0;
+    res_wraps = 0;
+    res.update_valid = 1'b0;
+    res.update_res = '0;
+    res.update_angle = '0;
+    res.update_speed = '0;
+    res.update_age = '0;
+    res.angle_valid = '0;
+    res.fault = '0;
     for (int n = 0; n < NUM_AXES; n++) begin
       cfg.angle_src[n] = ANGLE_ENCODER;
+      cfg.res_source[n] = 1'b0;
+      cfg.res_select[n] = '0;
+      res_check[n] = 1'b0;
+      res_quiet[n] = 0;
+      res_shown[n].has = 1'b0;
+      res_down_q[n] = 1'b0;
+      res_last_theta[n] = '0;
       for (int word = 0; word < CFG_WORDS; word++) cfg.cfg[n][word] = '0;
       position_num[n] = 0;
       speed_num[n] = 0;
@@ -1007,11 +1475,18 @@ module tb_angle;
     test_hall();
     test_hall_source(3);
     test_events();
+    test_resolver_formula();
+    test_resolver_speed();
+    test_resolver_valid();
+    test_resolver_restart();
+    test_resolver_events();
+    test_resolver_reset();
 
     $display("position checks %0d, requests checked %0d", position_checks, requests_checked);
+    $display("resolver angle checks %0d, wraps %0d", res_checks, res_wraps);
     $display("largest error in counts: theta %0.3f, requested angles %0.3f", theta_error_max,
              true_error_max);
-    if (errors == 0 && position_checks > 5000 && requests_checked > 300) begin
+    if (errors == 0 && position_checks > 5000 && requests_checked > 300 && res_checks > 20000) begin
       $display("TEST PASSED tb_angle");
     end else begin
       $error("%0d errors", errors);

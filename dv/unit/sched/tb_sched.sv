@@ -56,6 +56,10 @@ module tb_sched;
   sid_word_t tb_ctrl[NUM_AXES];
   sid_word_t tb_ref[NUM_AXES];
   sid_omega_t tb_omega[NUM_AXES];
+  logic [NUM_AXES-1:0] tb_angle_valid;
+  longint invalid_from[NUM_AXES];
+  longint invalid_to[NUM_AXES];
+  logic invalid_cycling;
   logic [NUM_AXES-1:0] tb_override;
   logic [NUM_AXES-1:0] tb_tripped;
   logic tb_park_stop;
@@ -265,7 +269,10 @@ module tb_sched;
       cfg.ch_enable[n] = 4'hF;
       cfg.ref_dq[n] = tb_ref[n];
       angle.omega[n] = tb_omega[n];
+      angle.valid[n] = tb_angle_valid[n] && !((cycle >= invalid_from[n]) && (cycle <= invalid_to[n]));
     end
+    // axis 2 loses its angle for a stretch of every 12000 cycles
+    if (invalid_cycling && ((cycle / 3000) % 4 == 3)) angle.valid[2] = 1'b0;
     trip.override = tb_override;
     trip.tripped = tb_tripped;
     pm.park_stop = tb_park_stop;
@@ -821,7 +828,7 @@ module tb_sched;
         prev_pair[n][p] = m_pair[n][p];
       end
       prev_ready[n] = slot[n].trig && slot[n].samples && slot[n].park && slot[n].out && !m_bad[n] &&
-          m_valid[n];
+          m_valid[n] && angle.valid[n];
       any_ready |= prev_ready[n];
       prev_override[n] = trip.override[n];
       prev_law[n] = mode[n].law;
@@ -890,7 +897,7 @@ module tb_sched;
       trigger = events.job_event[n] && cfg.axis_enable[n] && !pm.parked;
       clear = !cfg.axis_enable[n] || pm.parked;
       complete = slot[n].trig && slot[n].samples && slot[n].park && slot[n].out;
-      skip = complete && (m_bad[n] || !m_valid[n]);
+      skip = complete && (m_bad[n] || !m_valid[n] || !angle.valid[n]);
       late_now = slot[n].trig && !slot[n].late && (cycle >= slot[n].deadline) && !clear;
       late_prev_cycle[n] = late_now || track_late_now[n];
       if (late_now) begin
@@ -1131,6 +1138,8 @@ module tb_sched;
     tb_park_stop = 1'b0;
     tb_parked = 1'b0;
     tb_dp_block = 1'b0;
+    tb_angle_valid = '1;
+    invalid_cycling = 1'b0;
     dp_len_control = 100;
     dp_len_prep = 16;
     dp_write_delay = 6;
@@ -1141,6 +1150,8 @@ module tb_sched;
       tb_ctrl[n] = '0;
       tb_ref[n] = $urandom;
       tb_omega[n] = $urandom;
+      invalid_from[n] = -1;
+      invalid_to[n] = -1;
       shadow_mode[n] = '0;
       shadow_mode[n].law = LAW_DEADBEAT;
     end
@@ -1343,6 +1354,68 @@ module tb_sched;
     wait_quiet();
     if (issued_q.size() != 1) fail("skip: faulted channel did not stop the job");
     check_status("skip ignore");
+  endtask
+
+  // A slot of an axis without a valid angle is skipped and counted like one with unsettled samples.
+  task automatic test_angle_invalid();
+    longint last;
+    longint at;
+    sid_word_t skipped;
+    int pulses;
+    do_reset();
+    tb_ctrl[1] = 32'h0000_0003;
+    enable_axes(4'b0010);
+    tb_angle_valid[1] = 1'b0;
+    pulses = o_skip_pulses[1];
+    for (int i = 0; i < 4; i++) begin
+      full_event(1, cycle + 5, 400, 10, 30, 4'hF, 4'h0, last);
+      wait_cycles(200);
+    end
+    skipped = cfg.sched_status[1][ST_SKIPPED-ST_SCHED_FIRST];
+    if (issued_q.size() != 0) fail("angle: job issued without a valid angle");
+    if (o_skip_pulses[1] - pulses != 4) fail("angle: evt_skipped did not pulse for every event");
+    if (o_missed_pulses[1] != 1) fail("angle: missed cause not raised once at the limit");
+    if (skipped != 32'h0004_0004) fail($sformatf("angle: SCHED_SKIPPED 0x%08h", skipped));
+    check_status("angle invalid");
+
+    // valid again: the next event is issued and the run ends
+    tb_angle_valid[1] = 1'b1;
+    full_event(1, cycle + 5, 400, 10, 30, 4'hF, 4'h0, last);
+    wait_quiet();
+    skipped = cfg.sched_status[1][ST_SKIPPED-ST_SCHED_FIRST];
+    if (issued_q.size() != 1) fail("angle: no job once the angle is valid");
+    if (skipped != 32'h0000_0004) fail($sformatf("angle: SCHED_SKIPPED 0x%08h", skipped));
+
+    // low only while the slot collects its inputs: not checked, the job runs
+    at = cycle + 5;
+    full_event(1, at, 400, 10, 30, 4'hF, 4'h0, last);
+    invalid_from[1] = at;
+    invalid_to[1]   = last;
+    wait_quiet();
+    if (issued_q.size() != 2) fail("angle: a low angle valid before the check stopped the job");
+
+    // low in the one cycle of the check: skipped
+    at = cycle + 5;
+    full_event(1, at, 400, 10, 30, 4'hF, 4'h0, last);
+    invalid_from[1] = last + 1;
+    invalid_to[1]   = last + 1;
+    wait_quiet();
+    skipped = cfg.sched_status[1][ST_SKIPPED-ST_SCHED_FIRST];
+    if (issued_q.size() != 2) fail("angle: job issued with the angle invalid at the check");
+    if (skipped != 32'h0001_0005) fail($sformatf("angle: SCHED_SKIPPED 0x%08h", skipped));
+    invalid_from[1] = -1;
+    invalid_to[1] = -1;
+
+    // other axes keep running beside the invalid one
+    tb_angle_valid[1] = 1'b0;
+    enable_axes(4'b0011);
+    full_event(0, cycle + 5, 600, 10, 30, 4'hF, 4'h0, last);
+    full_event(1, cycle + 5, 500, 10, 30, 4'hF, 4'h0, last);
+    wait_quiet();
+    if (count_issued(0, JOB_CONTROL) != 1 || count_issued(1, JOB_CONTROL) != 2)
+      fail("angle: the valid axis did not run beside the invalid one");
+    check_status("angle mixed");
+    tb_angle_valid = '1;
   endtask
 
   task automatic test_apply_job();
@@ -1629,6 +1702,7 @@ module tb_sched;
     tb_ctrl[3] = 32'h0000_0006;
     set_mode(1, LAW_PI, 1'b1);
     enable_axes(4'b1111);
+    invalid_cycling = 1'b1;
     for (int step = 0; step < events_per_axis * NUM_AXES; step++) begin
       int axis;
       longint at;
@@ -1652,6 +1726,7 @@ module tb_sched;
       wait_cycles(gap);
     end
     wait_quiet();
+    invalid_cycling = 1'b0;
     check_status("random");
     begin
       int jobs;
@@ -1703,6 +1778,7 @@ module tb_sched;
     test_overrun_late();
     test_overrun_coincident();
     test_skip_missed();
+    test_angle_invalid();
     test_apply_job();
     test_apply_free();
     test_init_hold();
