@@ -510,11 +510,12 @@ Park and resets
      - ``cover_prk_exit_traffic``
    * - RST-1
      - A core reset alone while the gates of an axis switch.
-     - ``top_sys_reset_first_access``, ``top_reset_core_running``
+     - ``top_sys_reset_first_access``, ``top_reset_core_running``, ``top_reset_core_mid``,
+       ``top_reset_core_short``
      - ``cover_rst_core_traffic``
    * - RST-2
      - A host reset alone while the gates of an axis switch.
-     - ``top_sys_reset_first_access``, ``top_reset_host_running``
+     - ``top_sys_reset_first_access``, ``top_reset_host_running``, ``top_reset_host_mid``
      - ``cover_rst_host_traffic``
    * - RST-3
      - An APB transfer in the first cycle after a core reset ends: PROT_LATCHED reads the reset
@@ -525,6 +526,21 @@ Park and resets
      - An APB transfer in the first cycle after a host reset ends: a transfer held through the
        reset completes against the reset values, and a read whose setup is that cycle reads them.
      - ``top_sys_reset_first_access``
+     - ``cover_rst_host_first_access``
+   * - RST-5
+     - Host and core resets in a control job and between jobs of two switching axes, and a core
+       reset of a tripped axis that runs hold jobs, under the job scoreboard. Every job that no
+       host reset crosses is scored, a job that one crosses is left unscored, and the first job
+       without hold of each axis after every reset carries restart.
+     - ``top_reset_host_mid``, ``top_reset_core_mid``, ``top_reset_core_short``,
+       ``top_sys_reset_first_access``, ``top_core_reset_trip``
+     - ``cover_rst_core_traffic``, ``cover_rst_host_traffic``
+   * - RST-6
+     - The APB requester is reset with the host in the first access cycle of a window read and
+       leaves it, then sets up a read of another slot in the first or the second cycle after the
+       reset while the capture buffer still answers the dropped read. The host ignores that answer,
+       requests the new read once it has come, and returns the new slot.
+     - ``top_sys_window_abandon``, ``host``
      - ``cover_rst_host_first_access``
 
 Invariants
@@ -578,3 +594,65 @@ Invariants
        leaves open; the run prints the error instead.
      - ``top_soak``
      - ``cover_prk_entry_traffic``, ``cover_rst_core_traffic``, ``cover_rst_host_traffic``
+
+Resolver interface
+==================
+
+The resolver rows are checked by the ``sid_rdc`` unit testbench (``tb_rdc``), which plays the bank
+and the host against the reference model of the resolver arithmetic, and by the top-level testbench,
+whose resolver model turns ``res_exc_o`` through a reconstruction filter into sine and cosine
+windings driven by the plant's rotor angle, each into a second-order modulator on a lending axis's
+channel pins. The points are declared in ``sid_cover_resolver`` (``dv/bfm``), which ``tb_top`` and
+``tb_rdc`` instantiate on the interface instances.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 40 25 25
+
+   * - Row
+     - Feature or case
+     - Tests
+     - Cover point or proof
+   * - RES-1
+     - Vectoring and tracking arithmetic against double precision, 10,000 random updates with skips,
+       within 2 LSB of 2^-16 turn for the angle and 2^-32 turn per cycle for the speed.
+     - ``rdc_track_random``
+     - ``cover_res_update``, ``cover_res_skip``
+   * - RES-2
+     - Angle error with the resolver model at constant speed from standstill to 400 turns/s, and
+       at 10,000 turns/s^2 with the angle wrapping at the highest speed.
+     - ``top_res_track``
+     - ``cover_res_wrap_fast``
+   * - RES-3
+     - Acquisition: VALID after the run of good updates, the acquisition time-out, and a motor axis
+       enabled on a resolver that is not valid, whose gates stay all-off until the first job after
+       VALID (review RS1), also after a core reset alone.
+     - ``rdc_acquire``, ``top_res_rs1``
+     - ``cover_res_valid_rise``, ``cover_res_enable_invalid``, ``cover_res_fault_acq``,
+       ``cover_res_reset_running``
+   * - RES-4
+     - The excitation set changed while running at speed: applied at a positive peak, no angle jump
+       beyond the tracking target and no trip (review RS2).
+     - ``rdc_exc_apply``, ``top_res_set_change``
+     - ``cover_res_apply_running``
+   * - RES-5
+     - Every check: magnitude low and high, rail, DC level, tracking error, speed, acquisition and
+       channel fault, each restarting the acquisition, and the fault level to protection. Open sine
+       and cosine windings at angle 0 and at another angle, lost excitation and a stuck bit trip the
+       motor axis within two excitation periods with a count of one (review RS5), and the axis runs
+       again only after a re-arm and reacquisition.
+     - ``rdc_checks``, ``top_res_faults``
+     - ``cover_res_fault_mag_low``, ``cover_res_fault_mag_high``, ``cover_res_fault_rail``,
+       ``cover_res_fault_dc``, ``cover_res_fault_track``, ``cover_res_fault_speed``,
+       ``cover_res_fault_channel``, ``cover_res_fault_level``, ``cover_res_trip_position``
+   * - RES-6
+     - Four resolvers on two lenders with coincident marks, served in order with the last update
+       within its budget; every sample served exactly once.
+     - ``rdc_queue``, ``top_res_coincident``
+     - ``cover_res_coincident``, ``make formal-rdc-service``
+   * - RES-7
+     - Park with resolvers: only the encoder, register and resolver domains and the lenders' filter
+       domains enabled, the counters equal to the testbench's count; the excitation starts and stops
+       with the first and last resolver.
+     - ``top_res_park``, ``rdc_reset``
+     - ``cover_res_park_lender``, ``cover_res_exc_start``, ``cover_res_exc_stop``

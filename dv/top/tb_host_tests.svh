@@ -577,6 +577,7 @@ bit hx_answer_loose;
 hx_transfer_t hx_last;
 int hx_finished = 0;
 int hx_reset_met = 0;
+int hx_abandoned = 0;
 
 function automatic void hx_fail(input string message);
   hx_failures++;
@@ -650,8 +651,14 @@ always @(posedge clk) begin
       check(1'b0, $sformatf("cycle %0d: PREADY high in the cycle after a host reset cycle", now));
     end
 
+    // a requester that is reset with the host may leave its transfer unanswered
+    if (hx_active && !(psel === 1'b1 && penable === 1'b1)) begin
+      if (hx_now.host_reset == '0) hx_fail($sformatf("left in cycle %0d without an answer", now));
+      hx_abandoned++;
+      hx_active = 1'b0;
+    end
+
     if (psel === 1'b1 && penable === 1'b0) begin
-      if (hx_active) hx_fail($sformatf("a new setup cycle %0d before the answer", now));
       hx_active = 1'b1;
       hx_now.setup = now;
       hx_now.write = pwrite;
@@ -967,6 +974,13 @@ task automatic test_reset_host_mid();
   note($sformatf("%0d transfers checked against the reset rules, %0d of them in traffic met a host reset",
                  hx_checked, in_reset));
   check(in_reset >= 10, $sformatf("only %0d transfers in traffic met a host reset", in_reset));
+
+  // jobs across host resets
+  reset_jobs_start();
+  reset_jobs_pulse(1'b1, 0, 20, 2, "host reset in a job of axis 0");
+  reset_jobs_pulse(1'b1, 1, 40, 1, "host reset in a job of axis 1");
+  reset_jobs_pulse(1'b1, 0, 300, 4, "host reset between jobs");
+  reset_jobs_finish("jobs across host resets");
 endtask
 
 // core reset alone: in the setup cycle, in the answer cycle, while a window read waits, in
@@ -1079,6 +1093,12 @@ task automatic test_reset_core_mid();
   note($sformatf("%0d transfers checked against the reset rules, %0d of them in traffic met a core reset",
                  hx_checked, in_reset));
   check(in_reset >= 10, $sformatf("only %0d transfers in traffic met a core reset", in_reset));
+
+  // jobs across core resets
+  reset_jobs_start();
+  reset_jobs_pulse(1'b0, 0, 20, 12, "core reset in a job of axis 0");
+  reset_jobs_pulse(1'b0, 1, 300, 3, "core reset between jobs");
+  reset_jobs_finish("jobs across core resets");
 endtask
 
 // core resets of one cycle: in the setup cycle, in the answer cycle, in each cycle of a window
@@ -1119,6 +1139,12 @@ task automatic test_reset_core_short();
   note($sformatf("%0d transfers checked against the reset rules, %0d of them in traffic met a core reset",
                  hx_checked, in_reset));
   check(in_reset >= 8, $sformatf("only %0d transfers in traffic met a core reset", in_reset));
+
+  // jobs across one-cycle core resets
+  reset_jobs_start();
+  reset_jobs_pulse(1'b0, 1, 20, 1, "one-cycle core reset in a job of axis 1");
+  reset_jobs_pulse(1'b0, 0, 300, 1, "one-cycle core reset between jobs");
+  reset_jobs_finish("jobs across one-cycle core resets");
 endtask
 
 // from a random start state both resets bring every output to a known safe value

@@ -41,7 +41,10 @@ int jsb_hold_jobs[NUM_AXES];
 int jsb_restart_jobs[NUM_AXES];
 int jsb_unmodelled[NUM_AXES];
 int jsb_host_crossed[NUM_AXES];
+int jsb_reset_restarts[NUM_AXES];
 bit jsb_restart_due[NUM_AXES];
+bit jsb_state_lost[NUM_AXES];
+bit jsb_host_reset_q = 1'b0;
 int jsb_prepare_jobs;
 longint jsb_last_prepare;
 int jsb_errors_seen;
@@ -74,7 +77,9 @@ function automatic void jsb_clear();
     jsb_restart_jobs[axis] = 0;
     jsb_unmodelled[axis] = 0;
     jsb_host_crossed[axis] = 0;
+    jsb_reset_restarts[axis] = 0;
     jsb_restart_due[axis] = 1'b0;
+    jsb_state_lost[axis] = 1'b0;
     jsb_last_issue[axis] = -1;
     jsb_counter_seen[axis] = 1'b0;
     jsb_last_counter[axis] = '0;
@@ -183,17 +188,16 @@ function automatic void jsb_score(input jsb_job_t entry, input logic [CAP_RECORD
 
   // A job that a host reset crosses reads the reset values of the active set for the rest of
   // its program, and no model says which words it read before them. Its values are not
-  // scored, nor those of hold jobs after it, and the next other job of the axis must be a
-  // restart, which clears the state it left.
+  // scored, nor those of hold jobs after it, until a restart clears the state it left.
   if (jsb_running_set_changed) begin
     if (!jsb_running_host_reset) begin
       jsb_fail($sformatf("%s: active set changed during the job without a host reset", where));
     end
     jsb_host_crossed[axis]++;
-    jsb_restart_due[axis] = 1'b1;
+    jsb_state_lost[axis] = 1'b1;
     return;
   end
-  if (jsb_restart_due[axis]) begin
+  if (jsb_state_lost[axis]) begin
     jsb_host_crossed[axis]++;
     return;
   end
@@ -267,8 +271,10 @@ always @(negedge clk) begin
     if (u_dut.pm.en_dp === 1'b1) jsb_en_count[PM_COUNT_DP]++;
     if (u_dut.pm.en_cordic === 1'b1) jsb_en_count[PM_COUNT_CORDIC]++;
     for (int axis = 0; axis < NUM_AXES; axis++) begin
-      if (u_dut.pm.en_axis[axis] === 1'b1) jsb_en_count[PM_COUNT_AXIS0+axis]++;
+      if (u_dut.pm.en_filter[axis] === 1'b1) jsb_en_count[PM_COUNT_FILTER0+axis]++;
+      if (u_dut.pm.en_axis[axis] === 1'b1) jsb_en_count[PM_COUNT_MOD0+axis]++;
     end
+    if (u_dut.pm.en_res === 1'b1) jsb_en_count[PM_COUNT_RES]++;
     if (u_dut.pm.en_cap === 1'b1) begin
       jsb_en_count[PM_COUNT_CAP]++;
       if (u_dut.pm.parked === 1'b1) jsb_cap_enabled_parked++;
@@ -297,7 +303,8 @@ always @(negedge clk) begin
       for (int axis = 0; axis < NUM_AXES; axis++) begin
         jsb_issued[axis] = 0;
         jsb_counter_seen[axis] = 1'b0;
-        jsb_restart_due[axis] = 1'b0;
+        jsb_restart_due[axis] = 1'b1;
+        jsb_state_lost[axis] = 1'b0;
       end
     end
   end else if (jsb_on) begin
@@ -372,14 +379,24 @@ always @(negedge clk) begin
         if (jsb_running.job.hold) jsb_hold_jobs[axis]++;
         if (jsb_running.job.restart) jsb_restart_jobs[axis]++;
 
-        if (jsb_restart_due[axis] && !jsb_running.job.restart && !jsb_running.job.hold) begin
-          jsb_fail($sformatf("axis %0d: job issued at %0d after a host reset has no restart", axis,
-                             cycle));
+        if (jsb_restart_due[axis] && !jsb_running.job.hold) begin
+          if (jsb_running.job.restart) jsb_reset_restarts[axis]++;
+          else jsb_fail($sformatf("axis %0d: job issued at %0d after a reset has no restart", axis,
+                                  cycle));
+          jsb_restart_due[axis] = 1'b0;
         end
-        if (jsb_running.job.restart) jsb_restart_due[axis] = 1'b0;
+        if (jsb_running.job.restart) jsb_state_lost[axis] = 1'b0;
       end
     end
+
+    // A host reset disables every axis, so the next job of each without hold is a restart. A
+    // job picked in the reset cycle still issues in the cycle after it, so the rule starts a
+    // cycle later.
+    if (jsb_host_reset_q) begin
+      for (int axis = 0; axis < NUM_AXES; axis++) jsb_restart_due[axis] = 1'b1;
+    end
   end
+  jsb_host_reset_q = presetn !== 1'b1;
 end
 
 // every issued control job of the masked axes has its record, and each was scored
@@ -387,15 +404,29 @@ task automatic jsb_report(input int axis_mask, input string label);
   for (int axis = 0; axis < NUM_AXES; axis++) begin
     if (!axis_mask[axis]) continue;
     note($sformatf(
-         "%s: axis %0d: %0d control jobs issued, %0d records, %0d scored against the model (%0d hold, %0d restart, %0d not modelled, %0d not scored across a host reset)",
+         "%s: axis %0d: %0d control jobs issued, %0d records, %0d scored against the model (%0d hold, %0d restart, %0d not modelled, %0d not scored across a host reset), %0d first jobs after a reset with restart",
          label, axis, jsb_issued[axis], jsb_recorded[axis], jsb_scored[axis],
          jsb_hold_jobs[axis], jsb_restart_jobs[axis], jsb_unmodelled[axis],
-         jsb_host_crossed[axis]));
+         jsb_host_crossed[axis], jsb_reset_restarts[axis]));
     check(jsb_recorded[axis] > 0, $sformatf("%s: axis %0d sent no record", label, axis));
   end
   note($sformatf("%s: %0d preparation jobs; worst model distance %.2f LSB current, %.2f LSB voltage; %0d scoreboard errors",
                  label, jsb_prepare_jobs, jsb_worst_current, jsb_worst_voltage, jsb_errors_seen));
 endtask
+
+// after resets: no record of the axis left unmodelled, only the jobs that host resets crossed
+// (and the hold jobs after them) unscored, and a restart as the first job after each reset
+function automatic void jsb_check_resets(input int axis, input int resets, input int crossed_least,
+                                         input int crossed_most, input string label);
+  check(jsb_unmodelled[axis] == 0, $sformatf("%s: axis %0d: %0d jobs not modelled", label, axis,
+                                             jsb_unmodelled[axis]));
+  check(jsb_host_crossed[axis] >= crossed_least && jsb_host_crossed[axis] <= crossed_most,
+        $sformatf("%s: axis %0d: %0d jobs not scored across a host reset, %0d to %0d expected",
+                  label, axis, jsb_host_crossed[axis], crossed_least, crossed_most));
+  check(jsb_reset_restarts[axis] == resets, $sformatf(
+        "%s: axis %0d: %0d first jobs after a reset checked as a restart, %0d resets", label, axis,
+        jsb_reset_restarts[axis], resets));
+endfunction
 
 // gate pulse widths of every axis against the shortest pulse in force; a pulse that an
 // override ends (trip, disable, park) is cut by protection and is not counted

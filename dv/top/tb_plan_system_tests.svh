@@ -149,7 +149,8 @@ task automatic sys_rearm_gone(input int axis, input string label);
 endtask
 
 // a threshold on the far side of the channel's value raises its flag at the next comparator
-// output; the high sides are off two cycles after the flag
+// output. A flag in cycle t latches its cause at the end of t, so the axis is tripped from t+1
+// and its high sides are off from t+2.
 task automatic sys_threshold_trip(input int axis, input int channel, input bit high,
                                   input bit short_state, input int dt_low, input string label);
   logic [31:0] saved;
@@ -171,11 +172,15 @@ task automatic sys_threshold_trip(input int axis, input int channel, input bit h
     end
   end
   check(flag_at >= 0, $sformatf("%s: no comparator flag", label));
+  check(u_dut.trip.tripped[axis] === 1'b0, $sformatf("%s: axis %0d tripped in the cycle of the flag",
+                                                   label, axis));
+  @(negedge clk);
+  check(u_dut.trip.tripped[axis] === 1'b1, $sformatf(
+        "%s: axis %0d not tripped in the cycle after the flag", label, axis));
   sys_wait_high_off(axis, 20, off_at);
   check(off_at >= 0 && off_at - flag_at <= SYS_FLAG_BOUND, $sformatf(
         "%s: high sides off %0d cycles after the flag (bound %0d)", label, off_at - flag_at,
         SYS_FLAG_BOUND));
-  check(u_dut.trip.tripped[axis] === 1'b1, $sformatf("%s: axis %0d not tripped", label, axis));
   sys_check_safe(axis, short_state, dt_low, label);
   sys_expect_latched(axis, cause, label);
   sys_rearm_present(axis, cause, label);
@@ -465,7 +470,7 @@ task automatic test_sys_reset_first_access();
   logic slverr;
   foreach (setups[i]) setups[i] = default_setup();
   watchdog_limit = 300_000;
-  bring_up(4'b0011, setups, 1'b0);
+  corner_bring_up(4'b0011, setups);
   set_reference(0, 0.0, 0.1);
   set_reference(1, 0.0, 0.1);
   wait_cycles(3000);
@@ -526,6 +531,123 @@ task automatic test_sys_reset_first_access();
         "GLB_IRQ_ENABLE in the first cycle after a host reset: %08h, PSLVERR %0b", data, slverr));
   for (int axis = 0; axis < 2; axis++) begin
     check(u_driver.violations(axis) == 0, $sformatf("axis %0d gate driver violations", axis));
+  end
+
+  // the two core resets come before the axes run again, and the host reset may cross a job
+  jsb_report(4'b0011, "jobs around the resets");
+  for (int axis = 0; axis < 2; axis++) jsb_check_resets(axis, 1, 0, 1, "jobs around the resets");
+endtask
+
+// Jobs across resets: axes 0 and 1 run PI half a carrier period apart under the job scoreboard,
+// and each reset is asserted in a chosen cycle of a control job of one axis, counted from its
+// issue, or between jobs. Every job that no host reset crosses is scored, and the first job of
+// each axis after a reset must carry restart.
+localparam int RESET_JOBS_AXES = 4'b0011;
+
+axis_setup_t reset_jobs_setups[NUM_AXES];
+int reset_jobs_crossed[NUM_AXES];
+int reset_jobs_resets;
+
+task automatic reset_jobs_references();
+  set_reference(0, 0.0, 0.1);
+  set_reference(1, 0.05, -0.1);
+  jsb_wait_records(0, 4);
+  jsb_wait_records(1, 4);
+endtask
+
+task automatic reset_jobs_start();
+  foreach (reset_jobs_setups[i]) reset_jobs_setups[i] = default_setup();
+  reset_jobs_setups[1].phase = 1000;
+  foreach (reset_jobs_crossed[i]) reset_jobs_crossed[i] = 0;
+  reset_jobs_resets = 0;
+  watchdog_limit = cycle + 400_000;
+  corner_bring_up(RESET_JOBS_AXES, reset_jobs_setups);
+  reset_jobs_references();
+endtask
+
+// hold jobs of the enabled axes under the reset cause, before the re-arm
+task automatic reset_jobs_hold(input string label);
+  int held[NUM_AXES];
+  longint start;
+  bit waiting;
+  held = jsb_hold_jobs;
+  start = cycle;
+  do begin
+    wait_cycles(100);
+    waiting = 1'b0;
+    for (int axis = 0; axis < NUM_AXES; axis++) begin
+      if (RESET_JOBS_AXES[axis] && jsb_hold_jobs[axis] < held[axis] + 2) waiting = 1'b1;
+    end
+  end while (waiting && cycle - start < 30000);
+  check(!waiting, $sformatf("%s: stimulus: fewer than two hold jobs per axis before the re-arm",
+                            label));
+endtask
+
+// One reset of the given length from cycle delay of the next control job of an axis. The job
+// reads the active set from its cycle 2 to its end, at least 56 cycles after its issue, so a
+// host reset from cycle 20 or 40 crosses it, and one from cycle 300 falls between the jobs of
+// both axes.
+task automatic reset_jobs_pulse(input bit host, input int axis, input int delay, input int cycles,
+                                input string label);
+  longint at;
+  int crossed_before;
+  bit crossing;
+  crossed_before = jsb_host_crossed[axis];
+  crossing = host && delay >= 2 && delay < 56;
+  wait_issue(axis, at);
+
+  // Driven on falling edges, the reset is low at the rising edges that end cycles delay to
+  // delay + cycles - 1 of the job for the design and its checkers alike. A one-cycle pulse
+  // driven at a rising edge reached the design but not the disable of its assertions.
+  repeat (delay) @(negedge clk);
+  if (host) presetn <= 1'b0;
+  else rst_n <= 1'b0;
+  repeat (cycles) @(negedge clk);
+  if (host) presetn <= 1'b1;
+  else rst_n <= 1'b1;
+  reset_jobs_resets++;
+  note($sformatf("%s: %0d-cycle %s reset from cycle %0d of the axis %0d job issued at %0d", label,
+                 cycles, host ? "host" : "core", delay, axis, at));
+  if (crossing) reset_jobs_crossed[axis]++;
+  wait_cycles(100);
+  check(gate[11:0] == '0, $sformatf("%s: gates %03h after the reset", label, gate[11:0]));
+
+  // back to running: a host reset took the configuration, a core reset the enables and the
+  // coefficients, and the reset cause holds the axes in hold jobs until the re-arm
+  if (host) begin
+    for (int index = 0; index < NUM_AXES; index++) begin
+      if (RESET_JOBS_AXES[index]) setup_axis(index, reset_jobs_setups[index], 1'b0);
+    end
+    start_axes(RESET_JOBS_AXES);
+  end else begin
+    for (int index = 0; index < NUM_AXES; index++) begin
+      if (!RESET_JOBS_AXES[index]) continue;
+      bus_write(axis_addr(index, AX_CTRL), (32'h1 << AX_CTRL_ENABLE) | (32'hf << AX_CTRL_CH_EN_LSB));
+      bus_write(axis_addr(index, AX_CMD), 32'h1 << AX_CMD_COMMIT);
+      wait_commit_bus(index);
+    end
+    reset_jobs_hold(label);
+    rearm_axes(RESET_JOBS_AXES);
+  end
+  for (int index = 0; index < NUM_AXES; index++) begin
+    if (RESET_JOBS_AXES[index]) wait_running(index, 30000);
+  end
+  reset_jobs_references();
+  check(jsb_host_crossed[axis] == crossed_before + int'(crossing), $sformatf(
+        "%s: %0d jobs of axis %0d left unscored across the reset", label,
+        jsb_host_crossed[axis] - crossed_before, axis));
+endtask
+
+task automatic reset_jobs_finish(input string label);
+  jsb_report(RESET_JOBS_AXES, label);
+  for (int axis = 0; axis < NUM_AXES; axis++) begin
+    if (!RESET_JOBS_AXES[axis]) continue;
+    jsb_check_resets(axis, reset_jobs_resets, reset_jobs_crossed[axis], reset_jobs_crossed[axis],
+                     label);
+  end
+  for (int axis = 0; axis < NUM_AXES; axis++) begin
+    check(u_driver.violations(axis) == 0, $sformatf("%s: axis %0d gate driver violations", label,
+                                                   axis));
   end
 endtask
 
@@ -846,6 +968,129 @@ task automatic test_sys_cap_park();
   end
 endtask
 
+// The requester is reset with the host in the first access cycle of a window read and leaves
+// it, then sets up a read of another slot in the first or the second cycle after the reset,
+// while the capture buffer still answers the dropped read. The host ignores that answer and
+// requests the new read once it has come.
+longint sys_cap_requests[$];
+longint sys_cap_answers[$];
+
+always @(negedge clk) begin
+  if (u_dut.cap_bus.read === 1'b1) sys_cap_requests.push_back(cycle);
+  if (u_dut.cap_bus.done === 1'b1) sys_cap_answers.push_back(cycle);
+end
+
+// cycle numbers, each after a space
+function automatic string sys_cycle_list(input longint cycles[$]);
+  string text;
+  text = "";
+  foreach (cycles[i]) text = {text, $sformatf(" %0d", cycles[i])};
+  return text;
+endfunction
+
+task automatic sys_abandon_read(input int gap, input int dropped, input int taken, input int word);
+  logic [31:0] data;
+  logic slverr;
+  int abandoned;
+  string label;
+  label = $sformatf("window read set up in cycle %0d after a read dropped by a host reset", gap + 1);
+  abandoned = hx_abandoned;
+  wait_cycles(4);
+  sys_cap_requests.delete();
+  sys_cap_answers.delete();
+
+  // The reset is driven on falling edges, so that it is low at one rising edge alone, the one
+  // that ends the first access cycle, and the bus checker sees it there whatever the order of
+  // that edge's processes.
+  fork
+    begin
+      u_apb.abandon(1'b0, CAP_WINDOW_BASE + PADDR_W'(16 * dropped + 4 * word), 1);
+      if (gap > 0) @(posedge clk);
+      bus_read_raw(CAP_WINDOW_BASE + PADDR_W'(16 * taken + 4 * word), data, slverr);
+    end
+    begin
+      repeat (2) @(negedge clk);
+      presetn <= 1'b0;
+      @(negedge clk);
+      presetn <= 1'b1;
+    end
+  join
+  @(negedge clk);
+
+  note($sformatf("%s: answered %0d cycles after its setup; capture bus requests in cycles%s, answers in%s",
+                 label, hx_last.answer - hx_last.setup, sys_cycle_list(sys_cap_requests),
+                 sys_cycle_list(sys_cap_answers)));
+  check(hx_abandoned == abandoned + 1, $sformatf("%s: %0d transfers left by the requester", label,
+                                                 hx_abandoned - abandoned));
+  check(hx_last.host_reset == '0 && hx_last.addr == CAP_WINDOW_BASE + PADDR_W'(16 * taken + 4 * word),
+        $sformatf("%s: the last transfer was at 0x%04h with host reset cycles %b", label,
+                  hx_last.addr, hx_last.host_reset));
+  check(!slverr && data == sys_ring[taken][32*word+:32], $sformatf(
+        "%s: slot %0d word %0d read %08h, PSLVERR %0b; slot %0d holds %08h, the dropped slot %0d %08h",
+        label, taken, word, data, slverr, taken, sys_ring[taken][32*word+:32], dropped,
+        sys_ring[dropped][32*word+:32]));
+  check(sys_cap_requests.size() == 2 && sys_cap_answers.size() == 2, $sformatf(
+        "%s: %0d requests and %0d answers on the capture bus, two of each expected", label,
+        sys_cap_requests.size(), sys_cap_answers.size()));
+  if (sys_cap_requests.size() == 2 && sys_cap_answers.size() >= 1) begin
+    check(sys_cap_requests[1] >= sys_cap_answers[0], $sformatf(
+          "%s: new read requested in cycle %0d, before the dropped read's answer in cycle %0d",
+          label, sys_cap_requests[1], sys_cap_answers[0]));
+  end
+endtask
+
+task automatic test_sys_window_abandon();
+  localparam int WORD = 3;
+  axis_setup_t setups[NUM_AXES];
+  logic [31:0] status;
+  longint start;
+  int newest;
+  int older;
+  foreach (setups[i]) setups[i] = default_setup();
+  watchdog_limit = 200_000;
+  bring_up(4'b0011, setups, 1'b0);
+  set_reference(0, 0.0, 0.1);
+  set_reference(1, 0.0, -0.1);
+  for (int axis = 0; axis < 2; axis++) begin
+    bus_write(axis_addr(axis, AX_CTRL), sys_ctrl(1'b0) | (32'h1 << AX_CTRL_CAPTURE));
+  end
+
+  // a few records of both axes, frozen at once by a software trigger with POST_COUNT 0
+  sys_ring_clear();
+  sys_ring_on = 1'b1;
+  bus_write(REG_CAP_CTRL, 32'h1 << CAP_CTRL_ARM);
+  sys_wait_cap_state(CAP_RUN, 10, "arm");
+  start = cycle;
+  while (sys_ring_taken < 6 && cycle - start < 40000) @(negedge clk);
+  bus_write(REG_GLB_CMD, 32'h1 << GLB_CMD_CAP_TRIGGER);
+  sys_wait_cap_state(CAP_FROZEN, 20, "software trigger");
+  wait_cycles(4);
+  sys_ring_on = 1'b0;
+  bus_read(REG_CAP_STATUS, status);
+  newest = (int'(status[15:8]) + CAP_DEPTH - 1) % CAP_DEPTH;
+  older = (newest + CAP_DEPTH - 1) % CAP_DEPTH;
+  check(sys_ring_written[newest] && sys_ring_written[older]
+        && sys_ring[newest][32*WORD+:32] != sys_ring[older][32*WORD+:32], $sformatf(
+        "stimulus: slots %0d and %0d not written with different records (CAP_STATUS %08h)", newest,
+        older, status));
+
+  // every transfer from here is checked against the reset rules
+  build_reg_map();
+  hx_follow_registers();
+  hx_window_refused = 1'b0;
+  hx_start();
+  sys_abandon_read(0, newest, older, WORD);
+  sys_abandon_read(1, older, newest, WORD);
+  hx_on = 1'b0;
+  hx_window_refused = 1'b1;
+  note($sformatf("%0d transfers checked against the reset rules, %0d left at a host reset",
+                 hx_checked, hx_abandoned));
+  check(gate == '0, $sformatf("gates %06h after the host resets", gate));
+  for (int axis = 0; axis < 2; axis++) begin
+    check(u_driver.violations(axis) == 0, $sformatf("axis %0d gate driver violations", axis));
+  end
+endtask
+
 `SID_TEST("sys_trip_thresholds", test_sys_trip_thresholds())
 `SID_TEST("sys_trip_sensors", test_sys_trip_sensors())
 `SID_TEST("sys_trip_scheduler", test_sys_trip_scheduler())
@@ -855,3 +1100,4 @@ endtask
 `SID_TEST("sys_cap_ring_park", test_sys_cap_ring(1'b1))
 `SID_TEST("sys_overrun_coincident", test_sys_overrun_coincident())
 `SID_TEST("sys_cap_park", test_sys_cap_park())
+`SID_TEST("sys_window_abandon", test_sys_window_abandon())

@@ -18,8 +18,24 @@ always @(posedge clk) begin
     gate_watch_bad++;
   end
   if (gate_on_armed && gate_on_first < 0 && gate[5:0] != 6'b0) gate_on_first = cycle;
-  if (g_axis[0].u_enc.count != enc_last_count) begin
-    enc_last_count   = g_axis[0].u_enc.count;
+end
+
+// encoder model readings, taken past the rising edge at which the model counts
+task automatic enc_count(input int axis, output longint count);
+  plant_settle();
+  case (axis)
+    0: count = g_axis[0].u_enc.count;
+    1: count = g_axis[1].u_enc.count;
+    2: count = g_axis[2].u_enc.count;
+    default: count = g_axis[3].u_enc.count;
+  endcase
+endtask
+
+always @(posedge clk) begin
+  longint count;
+  enc_count(0, count);
+  if (count != enc_last_count) begin
+    enc_last_count   = count;
     enc_change_cycle = cycle;
   end
 end
@@ -86,6 +102,7 @@ task automatic test_angle_stop();
   logic [31:0] words[8];
   logic [31:0] samples[CH_PER_AXIS];
   longint base;
+  longint moved;
   longint stop_cycle;
   longint edge_cycle;
   longint since;
@@ -111,7 +128,7 @@ task automatic test_angle_stop();
   bus_write(cfg_addr(0, CFG_ENC_FIRST + 6), 32'(ADVANCE));
 
   // the pole-pair change restarts the position at the rotor's present count
-  base = g_axis[0].u_enc.count;
+  enc_count(0, base);
   bus_write(cfg_addr(0, CFG_ENC_FIRST + 1), 32'(POLES));
   wait_cycles(300);
   bus_read(status_addr(0, ST_ENC_FIRST + 4), flags);
@@ -170,8 +187,10 @@ task automatic test_angle_stop();
     bus_read(status_addr(0, ST_ENC_FIRST + 4), flags);
     since = cycle - 4 - edge_cycle;
     polls++;
-    check(longint'(position[23:0]) == (g_axis[0].u_enc.count - base) % 4096, $sformatf(
-          "position %0d, encoder moved %0d counts", position[23:0], g_axis[0].u_enc.count - base));
+    enc_count(0, moved);
+    moved -= base;
+    check(longint'(position[23:0]) == moved % 4096, $sformatf(
+          "position %0d, encoder moved %0d counts", position[23:0], moved));
     edge_turns = real'(position[23:0]) * COUNT_TURNS;
 
     // Park angle of the job: samples against the reported currents
@@ -277,6 +296,7 @@ task automatic test_core_reset_trip();
   logic pending;
   longint start;
   foreach (setups[i]) setups[i] = default_setup();
+  jsb_start();
   bring_up(4'b0001, setups);
   set_reference(0, 0.0, 0.1);
   wait_jobs(0, 5);
@@ -356,6 +376,9 @@ task automatic test_core_reset_trip();
   wait_cycles(4000);
   check(u_driver.on_cycles[0] + u_driver.on_cycles[1] > 0, "no gate switches after the re-arm");
   check(u_driver.violations(0) == 0, "gate driver violations after the re-arm");
+
+  jsb_report(4'b0001, "core reset under a trip");
+  jsb_check_resets(0, 1, 0, 0, "core reset under a trip");
 endtask
 
 // a committed set that breaks lock, then a correcting set applied without a job

@@ -1,3 +1,4 @@
++incdir+dv/unit/common
 -f rtl/common/sid_common.f
 -f rtl/cap/sid_cap.f
 -f rtl/cap/sid_cap_sva.f

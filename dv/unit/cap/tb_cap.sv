@@ -1,6 +1,7 @@
 module tb_cap;
   import sid_pkg::*;
 
+  localparam string BENCH_NAME = "tb_cap";
   localparam longint WATCHDOG_CYCLES = 400_000;
   localparam int RING = 256;
 
@@ -42,31 +43,7 @@ module tb_cap;
   logic [7:0] tb_slot;
   logic [1:0] tb_word;
 
-  sid_cap_bench #(
-      .NAME("tb_cap"),
-      .WATCHDOG_CYCLES(WATCHDOG_CYCLES)
-  ) u_bench (
-      .clk_o(clk),
-      .clk_cap_o(clk_cap),
-      .rst_ni(tb_rst_n),
-      .arm_i(tb_arm),
-      .fault_trigger_i(tb_fault_enable),
-      .post_i(tb_post),
-      .sw_trigger_i(tb_sw_trigger),
-      .select_i(tb_select),
-      .tripped_i(tb_tripped),
-      .parked_i(tb_parked),
-      .record_valid_i(tb_rec_valid),
-      .record_data_i(tb_rec_data),
-      .read_i(tb_read),
-      .slot_i(tb_slot),
-      .word_i(tb_word),
-      .cfg(cfg),
-      .pm(pm),
-      .trip(trip),
-      .rec(rec),
-      .bus(bus)
-  );
+  `include "sid_cap_bench_inst.svh"
 
   // independent model: records counted from the last arm, slot = count modulo the ring size
   model_state_e m_state;

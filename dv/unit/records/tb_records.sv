@@ -2,6 +2,7 @@ module tb_records;
   import sid_pkg::*;
   import sid_record_board_pkg::*;
 
+  localparam string BENCH_NAME = "records_wrap";
   localparam longint WATCHDOG_CYCLES = 1_000_000;
   localparam int POST = 64;
   localparam int SELECTED = 4'b0111;
@@ -27,31 +28,21 @@ module tb_records;
   logic [CAP_SLOT_W-1:0] tb_slot;
   logic [CAP_WORD_W-1:0] tb_word;
 
-  sid_cap_bench #(
-      .NAME("records_wrap"),
-      .WATCHDOG_CYCLES(WATCHDOG_CYCLES)
-  ) u_bench (
-      .clk_o(clk),
-      .clk_cap_o(),
-      .rst_ni(tb_rst_n),
-      .arm_i(tb_arm),
-      .fault_trigger_i(1'b0),
-      .post_i(CAP_POST_W'(POST)),
-      .sw_trigger_i(tb_sw_trigger),
-      .select_i(NUM_AXES'(SELECTED)),
-      .tripped_i('0),
-      .parked_i(1'b0),
-      .record_valid_i(tb_rec_valid),
-      .record_data_i(tb_rec_data),
-      .read_i(tb_read),
-      .slot_i(tb_slot),
-      .word_i(tb_word),
-      .cfg(cfg),
-      .pm(pm),
-      .trip(trip),
-      .rec(rec),
-      .bus(bus)
-  );
+  // inputs held at one value
+  logic clk_cap;
+  logic tb_fault_enable;
+  logic [CAP_POST_W-1:0] tb_post;
+  logic [NUM_AXES-1:0] tb_select;
+  logic [NUM_AXES-1:0] tb_tripped;
+  logic tb_parked;
+
+  assign tb_fault_enable = 1'b0;
+  assign tb_post = CAP_POST_W'(POST);
+  assign tb_select = NUM_AXES'(SELECTED);
+  assign tb_tripped = '0;
+  assign tb_parked = 1'b0;
+
+  `include "sid_cap_bench_inst.svh"
 
   always @(posedge clk) cycle++;
 
