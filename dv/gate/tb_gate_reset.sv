@@ -24,6 +24,8 @@ module tb_gate_reset #(
   logic [NUM_CH-1:0] sd_clk;
   logic [NUM_GATES-1:0] gate;
   logic [NUM_IRQ-1:0] irq;
+  logic res_exc;
+  logic res_exc_en;
 
   // bus idle, modulators and encoders quiet, no driver fault
   sid_foc_top u_dut (
@@ -49,11 +51,15 @@ module tb_gate_reset #(
       .hall_i('0),
       .drv_fault_ni('1),
       .gate_o(gate),
-      .irq_o(irq)
+      .irq_o(irq),
+      .res_exc_o(res_exc),
+      .res_exc_en_o(res_exc_en)
   );
 
-  localparam int OUTPUTS = 5;
-  string names[OUTPUTS] = '{"gate_o", "sd_clk_o", "pready_o", "pslverr_o", "irq_o"};
+  localparam int OUTPUTS = 7;
+  string names[OUTPUTS] = '{
+      "gate_o", "sd_clk_o", "pready_o", "pslverr_o", "irq_o", "res_exc_o", "res_exc_en_o"
+  };
 
   // edges from the first reset edge after which each output was last unknown
   int known_from[OUTPUTS];
@@ -66,7 +72,9 @@ module tb_gate_reset #(
       1: return $isunknown(sd_clk);
       2: return $isunknown(pready);
       3: return $isunknown(pslverr);
-      default: return $isunknown(irq);
+      4: return $isunknown(irq);
+      5: return $isunknown(res_exc);
+      default: return $isunknown(res_exc_en);
     endcase
   endfunction
 
