@@ -6,8 +6,9 @@ plan. Each finding below gives the failing case, its severity, the change made a
 covers it. Findings R1 to R13 come from the first review, S1 to S6 from a second review of the plan, and
 F1 from a formal proof. H1 to H3 come from a review of the registered host response, and L1 to L6 and L7
 to L15 from two reviews of a bumpless change from hysteresis to a compare law, each made by a reviewer
-who had only the requirements and the changed part of the specification. C1, D1, A1 and O1 are faults
-found in testing. A row whose test has not landed, or whose fix is not built, says so. Tests are named as in
+who had only the requirements and the changed part of the specification. C1, D1, A1, O1 and G1 are faults
+found in testing. RS1 to RS5 come from a review of the resolver interface by one reviewer who had only
+the requirements and the plan. A row whose test has not landed, or whose fix is not built, says so. Tests are named as in
 ``dv/tests.txt`` and run by ``make test``.
 
 .. list-table::
@@ -367,3 +368,70 @@ found in testing. A row whose test has not landed, or whose fix is not built, sa
      - A slot whose deadline is reached is counted late also in the cycle of a new job event, with
        one overrun pulse for the refill and the late count together.
      - ``sched`` (four events, each at the deadline of the one before), ``top_sys_overrun_coincident``
+
+   * - G1
+     - At the re-arm after a healed fault, ``gate_o`` showed the three high sides of the axis for one
+       cycle, the cycle after ``trip.released``: the modulator cleared its running flag only in the
+       cycle after the release, so a request of the compares from before the trip reached the gates
+       for that cycle, shorter than MIN_PULSE. The fault was in release 1.0; ``top_encoder_fault_trip``
+       shows the same pulse but did not check for it.
+     - high
+     - The running flag is held clear while ``trip.override`` is high, so the gates stay all-off after
+       a re-arm until the first compares written after it load.
+     - ``top_res_faults`` (gates all-off from the re-arm to the first job on a valid resolver, for
+       seven faults)
+
+   * - RS1
+     - A motor axis on a resolver is enabled while the tracking loop still starts from angle 0 and
+       speed 0. The current channels settle in three decimations and the first job switches the gates
+       in a frame up to 180 degrees wrong, which can reverse the torque. A core reset alone does the
+       same.
+     - high
+     - Tracking runs whenever the resolver is on, whatever the motor axis's enable. The angle-valid
+       flag (settled, magnitude in window, tracking error below its threshold for VALID_COUNT
+       updates) gates the scheduler, so the gates stay all-off until it is set. The tracking-error
+       check is armed only once valid, and an acquisition time-out is a fault.
+     - ``top_res_rs1`` (enable on an unsettled resolver, gates all-off until valid, first job in the
+       right frame; a core reset alone in mid-run), ``sched`` (a slot skipped while the angle is not
+       valid), ``rdc_acquire``
+
+   * - RS2
+     - At 10 kHz excitation, OSR 250, divider 20 and 400 turns/s, stamping the angle with the
+       decimation mark lags by the group delay (2.7 degrees), and handing over the prediction for
+       the next mark leads by half a period (7.2 degrees), against a 0.1 degree target. A change to
+       5 kHz while running skips a mark, and a fixed-interval loop jumps 14.4 degrees and trips.
+     - high
+     - The stamp is the peak plus the programmed phase delay D, and the mark comes the group delay
+       later. The loop predicts by the speed times the counted cycles since the last used stamp,
+       hands over the corrected angle at the stamp, and skips unsettled samples without losing time.
+       Period, OSR and D change together from one committed set at a positive peak, and an apply
+       keeps the tracking state and VALID.
+     - ``top_res_track`` (angle error at constant speed and under acceleration),
+       ``top_res_set_change`` (set changed while running at speed), ``rdc_skip``, ``rdc_exc_*``
+
+   * - RS3
+     - Three resolver axes borrow the DC link of axis 3, which the host then disables: the held
+       sample stays settled, its channel is gated, and the borrowers switch with a frozen DC link and
+       no over-voltage trip.
+     - high
+     - Borrowing was removed from the plan before design: every running axis keeps its own DC link.
+     - nothing to test: no path from one axis's DC-link channel to another axis's job exists
+
+   * - RS4
+     - With two-phase sensing, phase c shorted to the chassis carries the fault current through leg c
+       alone; -(a + b) stays below threshold and no comparator trips.
+     - high
+     - Two-phase sensing was removed from the plan before design. A resolver takes a channel pair of
+       an axis that drives no motor and is held disabled while it lends.
+     - ``host`` and ``top_res_refusals`` (enabling a lending axis and every other lending refusal)
+
+   * - RS5
+     - The sine winding opens with the rotor at resolver angle 0. A healthy resolver also reads sine 0
+       there, so the magnitude, the tracking error and the bit stream look normal, nothing is
+       flagged, and the motor stalls uncontrolled on a move.
+     - high
+     - The specification requires a front-end bias that puts an open winding outside the normal
+       range. Per channel, a rail check of the raw value and a DC-level check (mean of a positive and
+       the following negative peak sample) decide within one excitation period.
+     - ``top_res_faults`` (open sine and open cosine winding at angle 0 and at another angle, lost
+       excitation, stuck bit, each tripping within two excitation periods), ``rdc_checks``

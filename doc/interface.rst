@@ -3290,8 +3290,9 @@ Gate enable
 The running flag of the axis (PWM_CARRIER bit 17) goes high at the first transfer of compares written
 since it was last cleared, and is high in that load-point cycle. It is cleared, and the shadow emptied, in the cycle after any of:
 
-* ``cfg.axis_enable[AXIS]`` low, ``pm.parked`` high or ``pm.en_axis[AXIS]`` low (held clear while any
-  of them lasts);
+* ``cfg.axis_enable[AXIS]`` low, ``pm.parked`` high, ``pm.en_axis[AXIS]`` low or
+  ``trip.override[AXIS]`` high (held clear while any of them lasts), so that no request of the old
+  compares reaches the gates in the cycle in which an override ends;
 * ``trip.released[AXIS]``;
 * ``cfg.evt_lock_lost[AXIS]``, the pulse with which the sigma-delta bank reports that the axis has
   lost lock.
@@ -4381,7 +4382,8 @@ is on, whether or not a motor axis selects it and whether or not that axis is en
 
 A write to AX_CTRL of axis n is refused with PSLVERR, and changes nothing, when in its setup cycle:
 
-* ENABLE is 1 and the write changes LEND, RES_SOURCE, LENDER or PAIR;
+* ENABLE is 1 in the setup cycle (the register, not the written value) and the write changes LEND,
+  RES_SOURCE, LENDER or PAIR;
 * the written ENABLE and the resulting LEND are both 1 (a lending axis cannot be enabled);
 * the write sets LEND while two other axes lend (at most two axes lend, so at most four resolvers
   exist);
@@ -4581,9 +4583,10 @@ Each update makes these checks. A limit of 0 disables its check.
    * - 7 CHANNEL
      - ``res.channel_fault[r]``, checked in every cycle while the resolver is on
 
-The mean of two opposite peaks also holds the change of the winding signal over half a period, about
-A pi dpsi for an angle step of dpsi turns between the two samples, so DC_LIMIT must allow for the
-highest speed. The open-winding checks rely on the board. The front end must bias an open winding to a level outside
+The mean of two opposite peaks also holds the change of the winding signal over half a period, so a
+turning rotor gives a healthy resolver a DC level of about A pi f_r / f_exc \|cos psi\| (f_r its turns
+per second, f_exc the excitation frequency). DC_LIMIT must lie above it at the highest speed: at OSR
+100, 20 kHz and 400 turns/s this is about 23 units. The open-winding checks rely on the board. The front end must bias an open winding to a level outside
 the normal signal range, so that its channel's raw value sits at a rail or its DC level leaves the
 window. With the sine winding open at resolver angle 0 the magnitude can stay in its window, and the
 DC level (the winding signal cancels in the mean of two opposite peaks) or the rail decides.

@@ -161,8 +161,10 @@ module sid_pwm
 
   assign shadow_has = shadow_full_q || compares_ready;
   assign lock_lost = cfg.evt_lock_lost[AXIS];
+  // cleared all through an override, so that no request of the old compares reaches the gates in
+  // the cycle of the release
   assign clear_now = !cfg.axis_enable[AXIS] || pm.parked || !pm.en_axis[AXIS] ||
-      trip.released[AXIS] || lock_lost;
+      trip.override[AXIS] || trip.released[AXIS] || lock_lost;
 
   // compares for a new PERIOD load at a zero vertex in every load mode, so no low pulse spans it
   logic period_new;
