@@ -6,7 +6,7 @@ plan. Each finding below gives the failing case, its severity, the change made a
 covers it. Findings R1 to R13 come from the first review, S1 to S6 from a second review of the plan, and
 F1 from a formal proof. H1 to H3 come from a review of the registered host response, and L1 to L6 and L7
 to L15 from two reviews of a bumpless change from hysteresis to a compare law, each made by a reviewer
-who had only the requirements and the changed part of the specification. C1, D1, A1, O1 and G1 are faults
+who had only the requirements and the changed part of the specification. C1, D1, A1, O1, G1 and G2 are faults
 found in testing. RS1 to RS5 come from a review of the resolver interface by one reviewer who had only
 the requirements and the plan. A row whose test has not landed, or whose fix is not built, says so. Tests are named as in
 ``dv/tests.txt`` and run by ``make test``.
@@ -380,6 +380,17 @@ the requirements and the plan. A row whose test has not landed, or whose fix is 
        a re-arm until the first compares written after it load.
      - ``top_res_faults`` (gates all-off from the re-arm to the first job on a valid resolver, for
        seven faults)
+
+   * - G2
+     - One AX_CTRL write that set ENABLE and cleared LEND of a lending axis was taken, because the
+       rule against enabling a lender looked at the LEND that the write leaves. The filter domain
+       stayed enabled through the change, so the axis ran on without a start strobe, its channels 2
+       and 3 kept the filter state and settling count of the resolver pair, and its first samples
+       could read settled over a wrong interval. Found while proving mutant M69 equivalent.
+     - medium
+     - A write with ENABLE set is refused while LEND is set in its setup cycle, so an axis that lends
+       is stopped before it is enabled and its filters restart from a start strobe.
+     - ``host`` (the write refused, then taken as two writes)
 
    * - RS1
      - A motor axis on a resolver is enabled while the tracking loop still starts from angle 0 and

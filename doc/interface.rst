@@ -4385,6 +4385,8 @@ A write to AX_CTRL of axis n is refused with PSLVERR, and changes nothing, when 
 * ENABLE is 1 in the setup cycle (the register, not the written value) and the write changes LEND,
   RES_SOURCE, LENDER or PAIR;
 * the written ENABLE and the resulting LEND are both 1 (a lending axis cannot be enabled);
+* the written ENABLE is 1 and LEND is 1 in the setup cycle (an axis that lends is stopped before it
+  is enabled, so that its filters restart from a start strobe);
 * the write sets LEND while two other axes lend (at most two axes lend, so at most four resolvers
   exist);
 * the write clears LEND while another axis has RES_SOURCE set with LENDER n;
@@ -4633,7 +4635,10 @@ already stands for cycle t:
 ``angle.valid[n]`` is 1 for an encoder or Hall axis. For a resolver-source axis it is 1 while the
 resolver is on with ``res.angle_valid`` set, POLE_PAIRS is not 0 and the axis holds an update taken
 since its angle last restarted. It follows these conditions one cycle later and rises at the
-earliest in cycle u + 4 of the first update that the axis takes.
+earliest in cycle u + 4 of the first update that the axis takes. Every bit of ``angle.valid`` is low
+from the first clock edge of a core reset to the end of the first cycle after it. A core reset also
+drops the update that a resolver-source axis holds, so its ``angle.valid`` stays low until the first
+update that the axis takes after the reset.
 
 The angle of a resolver-source axis restarts when RES_SOURCE is set, when LENDER or PAIR changes,
 and in every cycle in which its resolver is off or ``res.fault`` of its resolver is high. A restart

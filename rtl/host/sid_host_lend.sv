@@ -71,8 +71,9 @@ module sid_host_lend
                        && (new_lender == axis_i || !ctrl_i[new_lender][AX_CTRL_LEND]
                            || (|other_uses_resolver));
 
-  // A lending axis is never enabled, whether or not the write touches the lending fields.
-  assign refuse_o = (new_value[AX_CTRL_ENABLE] && new_value[AX_CTRL_LEND])
+  // A lending axis is never enabled, whether or not the write touches the lending fields, and an
+  // axis that lends is stopped before it is enabled, so that its filters restart from a start strobe.
+  assign refuse_o = (new_value[AX_CTRL_ENABLE] && (new_value[AX_CTRL_LEND] || old_value[AX_CTRL_LEND]))
                  || (fields_change && (old_value[AX_CTRL_ENABLE]
                                        || (sets_lend && two_others_lend)
                                        || (clears_lend && (|other_uses_axis))

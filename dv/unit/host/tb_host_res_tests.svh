@@ -51,6 +51,7 @@ function automatic bit lend_rules_refuse(input int axis, input logic [31:0] data
   for (int m = 0; m < NUM_AXES; m++) if (m != axis && ctrl_model[m][AX_CTRL_LEND]) others_lending++;
 
   if (result[AX_CTRL_ENABLE] && result[AX_CTRL_LEND]) return 1'b1;
+  if (result[AX_CTRL_ENABLE] && old[AX_CTRL_LEND]) return 1'b1;
   if (!changes) return 1'b0;
   if (old[AX_CTRL_ENABLE]) return 1'b1;
   if (!old[AX_CTRL_LEND] && result[AX_CTRL_LEND] && others_lending >= 2) return 1'b1;
@@ -168,7 +169,9 @@ task automatic test_lend_rules();
   ctrl_write(1, 32'h0, 4'hF, 1'b0, "axis 1 back to the encoder");
   ctrl_write(0, CH_ALL, 4'hF, 1'b1, "axis 0 stops lending, axis 2 on it");
   ctrl_write(2, CH_ALL, 4'hF, 1'b0, "axis 2 back to the encoder");
-  ctrl_write(0, ENABLE | CH_ALL, 4'hF, 1'b0, "axis 0 stops lending and is enabled");
+  ctrl_write(0, ENABLE | CH_ALL, 4'hF, 1'b1, "axis 0 stops lending and is enabled at once");
+  ctrl_write(0, CH_ALL, 4'hF, 1'b0, "axis 0 stops lending");
+  ctrl_write(0, ENABLE | CH_ALL, 4'hF, 1'b0, "axis 0 enabled");
   ctrl_write(0, CH_ALL, 4'hF, 1'b0, "axis 0 disabled");
 
   // at most two lenders
