@@ -26,5 +26,9 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
+# Hold is repaired after the clock tree with a margin, because routing took up to 17 ps of hold
+# slack from the fast corner of a layout repaired to zero margin.
+export HOLD_SLACK_MARGIN = 30
+
 # sign-off figures for the report check
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/pnr/signoff.tcl
