@@ -8,9 +8,11 @@ dv/bfm/sid_enc_model.sv
 dv/bfm/sid_gate_driver_model.sv
 dv/bfm/sid_plant.sv
 dv/bfm/sid_sdm_mod_bfm.sv
+dv/bfm/sid_resolver_model.sv
 dv/bfm/sid_loop_monitor.sv
 dv/bfm/sid_cover_control.sv
 dv/bfm/sid_cover_system.sv
+dv/bfm/sid_cover_resolver.sv
 dv/model/sid_ref_pkg.sv
 dv/model/sid_record_board_pkg.sv
 dv/top/tb_top.sv

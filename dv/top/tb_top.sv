@@ -33,6 +33,8 @@ module tb_top;
   logic [NUM_LEGS*NUM_AXES-1:0] drv_fault_n;
   logic [NUM_GATES-1:0] gate;
   logic [NUM_IRQ-1:0] irq;
+  logic res_exc;
+  logic res_exc_en;
 
 `ifdef SID_GATE_LEVEL
   // The netlist drives the pins. The RTL runs beside it on the same inputs, so that the
@@ -44,6 +46,8 @@ module tb_top;
   logic [NUM_CH-1:0] rtl_sd_clk;
   logic [NUM_GATES-1:0] rtl_gate;
   logic [NUM_IRQ-1:0] rtl_irq;
+  logic rtl_res_exc;
+  logic rtl_res_exc_en;
 
   sid_foc_top_netlist u_netlist (
       .clk_i(clk),
@@ -68,7 +72,9 @@ module tb_top;
       .hall_i(hall),
       .drv_fault_ni(drv_fault_n),
       .gate_o(gate),
-      .irq_o(irq)
+      .irq_o(irq),
+      .res_exc_o(res_exc),
+      .res_exc_en_o(res_exc_en)
   );
 
   sid_foc_top u_dut (
@@ -94,7 +100,9 @@ module tb_top;
       .hall_i(hall),
       .drv_fault_ni(drv_fault_n),
       .gate_o(rtl_gate),
-      .irq_o(rtl_irq)
+      .irq_o(rtl_irq),
+      .res_exc_o(rtl_res_exc),
+      .res_exc_en_o(rtl_res_exc_en)
   );
 `else
   sid_foc_top u_dut (
@@ -120,7 +128,9 @@ module tb_top;
       .hall_i(hall),
       .drv_fault_ni(drv_fault_n),
       .gate_o(gate),
-      .irq_o(irq)
+      .irq_o(irq),
+      .res_exc_o(res_exc),
+      .res_exc_en_o(res_exc_en)
   );
 `endif
 
@@ -257,7 +267,39 @@ module tb_top;
       .cap_error_i(u_dut.cap_bus.error)
   );
 
+  // cover points of the resolver rows of the test plan
+  sid_cover_resolver u_cover_resolver (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .axis_enable_i(u_dut.cfg.axis_enable),
+      .lend_i(u_dut.cfg.lend),
+      .res_source_i(u_dut.cfg.res_source),
+      .res_select_i(u_dut.cfg.res_select),
+      .res_on_i(u_dut.cfg.res_on),
+      .res_apply_i(u_dut.cfg.res_apply),
+      .res_state_i(u_dut.cfg.res_state),
+      .evt_res_fault_i(u_dut.cfg.evt_res_fault),
+      .valid_i(u_dut.res.valid),
+      .settled_i(u_dut.res.settled),
+      .update_valid_i(u_dut.res.update_valid),
+      .update_res_i(u_dut.res.update_res),
+      .update_angle_i(u_dut.res.update_angle),
+      .update_speed_i(u_dut.res.update_speed),
+      .angle_valid_i(u_dut.res.angle_valid),
+      .fault_i(u_dut.res.fault),
+      .res_exc_en_i(res_exc_en),
+      .prot_status_i(u_dut.cfg.prot_status),
+      .parked_i(u_dut.pm.parked),
+      .en_filter_i(u_dut.pm.en_filter)
+  );
+
   // per axis: plant, modulators, encoder
+  logic [  NUM_CH-1:0] plant_data;
+  logic [  NUM_CH-1:0] plant_ret;
+  logic [  NUM_CH-1:0] resolver_data;
+  logic [  NUM_CH-1:0] resolver_ret;
+  logic [NUM_AXES-1:0] lent_pins = '0;
+
   for (genvar axis = 0; axis < NUM_AXES; axis++) begin : g_axis
     real level [CH_PER_AXIS];
     real angle;
@@ -279,10 +321,16 @@ module tb_top;
       ) u_mod (
           .sd_clk_i(sd_clk[CH_PER_AXIS*axis+channel]),
           .level_i(level[channel]),
-          .sd_data_o(sd_data[CH_PER_AXIS*axis+channel]),
-          .sd_clk_ret_o(sd_ret_channel[CH_PER_AXIS*axis+channel])
+          .sd_data_o(plant_data[CH_PER_AXIS*axis+channel]),
+          .sd_clk_ret_o(plant_ret[CH_PER_AXIS*axis+channel])
       );
     end
+
+    // the channels of a lending axis are wired to its two resolvers
+    assign sd_data[CH_PER_AXIS*axis+:CH_PER_AXIS] = lent_pins[axis]
+        ? resolver_data[CH_PER_AXIS*axis+:CH_PER_AXIS] : plant_data[CH_PER_AXIS*axis+:CH_PER_AXIS];
+    assign sd_ret_channel[CH_PER_AXIS*axis+:CH_PER_AXIS] = lent_pins[axis]
+        ? resolver_ret[CH_PER_AXIS*axis+:CH_PER_AXIS] : plant_ret[CH_PER_AXIS*axis+:CH_PER_AXIS];
 
     // a disabled channel's clock is held low, so the OR is the axis clock
     assign sd_clk_ret[axis] = |sd_ret_channel[CH_PER_AXIS*axis+:CH_PER_AXIS];
@@ -294,6 +342,43 @@ module tb_top;
         .b_o(enc_b[axis]),
         .z_o(enc_z[axis]),
         .hall_o(hall[3*axis+:3])
+    );
+  end
+
+  function automatic real rotor_turns(input int axis);
+    case (axis)
+      0: return g_axis[0].angle;
+      1: return g_axis[1].angle;
+      2: return g_axis[2].angle;
+      default: return g_axis[3].angle;
+    endcase
+  endfunction
+
+  // Resolver r sits on the pins of pair r % 2 of axis r / 2 and is turned by the plant of
+  // axis resolver_rotor[r]. The angle is taken at the rising edge, before the plant's
+  // step is written, so the model reads a settled value at the falling edge.
+  int resolver_rotor[NUM_RES];
+
+  initial begin
+    for (int r = 0; r < NUM_RES; r++) resolver_rotor[r] = r % NUM_AXES;
+  end
+
+  for (genvar r = 0; r < NUM_RES; r++) begin : g_resolver
+    real angle = 0.0;
+
+    always @(posedge clk) angle = rotor_turns(resolver_rotor[r]);
+
+    sid_resolver_model u_model (
+        .clk_i(clk),
+        .exc_i(res_exc),
+        .exc_en_i(res_exc_en),
+        .angle_i(angle),
+        .sd_clk_sin_i(sd_clk[2*r]),
+        .sd_clk_cos_i(sd_clk[2*r+1]),
+        .sd_data_sin_o(resolver_data[2*r]),
+        .sd_data_cos_o(resolver_data[2*r+1]),
+        .sd_clk_ret_sin_o(resolver_ret[2*r]),
+        .sd_clk_ret_cos_o(resolver_ret[2*r+1])
     );
   end
 
@@ -337,10 +422,11 @@ module tb_top;
     check(same_where_known(rtl_prdata, prdata) && same_where_known(32'(rtl_pready), 32'(pready))
           && same_where_known(32'(rtl_pslverr), 32'(pslverr))
           && same_where_known(32'(rtl_sd_clk), 32'(sd_clk))
-          && same_where_known(32'(rtl_gate), 32'(gate)) && same_where_known(32'(rtl_irq), 32'(irq)),
-          $sformatf("netlist outputs differ from the RTL: prdata %h/%h pready %b/%b pslverr %b/%b sd_clk %h/%h gate %h/%h irq %h/%h",
+          && same_where_known(32'(rtl_gate), 32'(gate)) && same_where_known(32'(rtl_irq), 32'(irq))
+          && same_where_known(32'({rtl_res_exc_en, rtl_res_exc}), 32'({res_exc_en, res_exc})),
+          $sformatf("netlist outputs differ from the RTL: prdata %h/%h pready %b/%b pslverr %b/%b sd_clk %h/%h gate %h/%h irq %h/%h res_exc %b%b/%b%b",
                     prdata, rtl_prdata, pready, rtl_pready, pslverr, rtl_pslverr, sd_clk, rtl_sd_clk,
-                    gate, rtl_gate, irq, rtl_irq));
+                    gate, rtl_gate, irq, rtl_irq, res_exc_en, res_exc, rtl_res_exc_en, rtl_res_exc));
   end
 `endif
 
@@ -510,6 +596,7 @@ module tb_top;
   `include "tb_plan_control_tests.svh"
   `include "tb_plan_system_tests.svh"
   `include "tb_soak_tests.svh"
+  `include "tb_resolver_tests.svh"
 
   initial begin
     rst_n   = 1'b0;
