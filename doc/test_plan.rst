@@ -9,8 +9,9 @@ encoder and Hall model, and a gate-driver model that checks dead time and shoot-
 cycle. A job scoreboard runs every control job through a reference model of the specification and
 checks its record. The values of a job that a host reset crosses, and of the hold jobs after it, are
 not scored, because the job reads the reset values of the active set from a cycle that the
-specification leaves open. The next job of that axis must then be a restart. Every test of ``dv/tests.txt`` runs on the simulator and on Verilator, and a test
-that fails on one of them fails.
+specification leaves open. After every host or core reset, the first control job of each axis that
+is not a hold job must be a restart, and the scoreboard fails the test otherwise. Every test of
+``dv/tests.txt`` runs on the simulator and on Verilator, and a test that fails on one of them fails.
 
 Each row below names a feature, corner case or invariant of the specification, the tests that
 exercise it and check its outcome, and the cover point that shows the case happened in a run. A row

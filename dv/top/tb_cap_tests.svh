@@ -583,6 +583,7 @@ task automatic test_cap_park();
   logic [31:0] counts_after[PM_COUNT_WORDS];
   longint measured_before[PM_COUNT_WORDS];
   longint measured_after[PM_COUNT_WORDS];
+  longint encoder;
   cap_bring_up(4'b0011, 1000);
   cap_select(4'b0011, 4'b0011);
   cap_arm(1'b0, 20);
@@ -619,14 +620,18 @@ task automatic test_cap_park();
             measured_after[i] - measured_before[i]));
     end
   end
-  note($sformatf("parked for %0d cycles: datapath %0d, CORDIC %0d, axes %0d %0d %0d %0d, capture %0d enabled cycles",
+  note($sformatf("parked for %0d cycles: datapath %0d, CORDIC %0d, filters %0d %0d %0d %0d, capture %0d, modulators %0d %0d %0d %0d, resolvers %0d enabled cycles",
                  measured_after[0] - measured_before[0], measured_after[1] - measured_before[1],
                  measured_after[2] - measured_before[2], measured_after[3] - measured_before[3],
                  measured_after[4] - measured_before[4], measured_after[5] - measured_before[5],
-                 measured_after[6] - measured_before[6], measured_after[7] - measured_before[7]));
+                 measured_after[6] - measured_before[6], measured_after[7] - measured_before[7],
+                 measured_after[8] - measured_before[8], measured_after[9] - measured_before[9],
+                 measured_after[10] - measured_before[10], measured_after[11] - measured_before[11],
+                 measured_after[12] - measured_before[12]));
   bus_read(status_addr(0, ST_ENC_FIRST + 0), data);
-  check(longint'(data[23:0]) == g_axis[0].u_enc.position, $sformatf(
-        "position %0d while parked, encoder at %0d", data[23:0], g_axis[0].u_enc.position));
+  enc_position(0, encoder);
+  check(longint'(data[23:0]) == encoder, $sformatf(
+        "position %0d while parked, encoder at %0d", data[23:0], encoder));
   cap_status(data);
   check(data[1:0] == 2'(CAP_RUN), $sformatf("CAP_STATUS %08h while parked", data));
 

@@ -21,6 +21,9 @@ typedef struct {
 
 reg_desc_t reg_map[$];
 
+// LEND, RES_SOURCE, LENDER and PAIR of AX_CTRL
+localparam logic [31:0] AX_CTRL_LENDING = 32'h0000_f800;
+
 function automatic void add_reg(input logic [PADDR_W-1:0] addr, input string name,
                                 input reg_kind_e kind, input logic [31:0] reset,
                                 input logic [31:0] mask, input bit core,
@@ -43,16 +46,46 @@ function automatic void build_reg_map();
   add_reg(REG_GLB_CMD, "GLB_CMD", REG_WO, 0, 32'h3, 1'b1);
   add_reg(REG_SDM_DIV, "SDM_DIV", REG_RW, 20, 32'h3f, 1'b0);
   add_reg(REG_GLB_STATUS, "GLB_STATUS", REG_LIVE, 0, 0, 1'b1);
-  add_reg(REG_GLB_IRQ_STATUS, "GLB_IRQ_STATUS", REG_W1C, 0, 32'h3, 1'b0);
-  add_reg(REG_GLB_IRQ_ENABLE, "GLB_IRQ_ENABLE", REG_RW, 0, 32'h3, 1'b0);
+  add_reg(REG_GLB_IRQ_STATUS, "GLB_IRQ_STATUS", REG_W1C, 0, 32'hf, 1'b0);
+  add_reg(REG_GLB_IRQ_ENABLE, "GLB_IRQ_ENABLE", REG_RW, 0, 32'hf, 1'b0);
   add_reg(REG_CAP_CTRL, "CAP_CTRL", REG_RW, 0, 32'h0000_ff02, 1'b1);
   add_reg(REG_CAP_STATUS, "CAP_STATUS", REG_LIVE, 0, 0, 1'b1);
   for (int i = 0; i < PM_COUNT_WORDS; i++) begin
     add_reg(REG_PM_COUNT_BASE + PADDR_W'(4 * i), $sformatf("PM_COUNT[%0d]", i), REG_LIVE, 0, 0,
             1'b1);
   end
+
+  // resolver set and state
+  add_reg(REG_RES_PERIOD, "RES_PERIOD", REG_RW, 40000, 32'h0001_ffff, 1'b0, 1'b1);
+  add_reg(REG_RES_AMPL, "RES_AMPL", REG_RW, 0, 32'h0000_ffff, 1'b0, 1'b1);
+  add_reg(REG_RES_CMD, "RES_CMD", REG_CMD, 0, 32'h1, 1'b1);
+  add_reg(REG_RES_PERIOD_ACTIVE, "RES_PERIOD_ACTIVE", REG_RO, 40000, '1, 1'b0);
+  add_reg(REG_RES_STATE, "RES_STATE", REG_LIVE, 0, 0, 1'b1);
+  for (int r = 0; r < NUM_RES; r++) begin
+    add_reg(REG_RES_SET_BASE + PADDR_W'(4 * r), $sformatf("RES_SET[%0d]", r), REG_RW, 32'h0000_00fa,
+            32'hffff_01ff, 1'b0, 1'b1);
+    add_reg(REG_RES_SET_ACTIVE_BASE + PADDR_W'(4 * r), $sformatf("RES_SET_ACTIVE[%0d]", r), REG_RO,
+            32'h0000_00fa, '1, 1'b0);
+  end
+
+  // resolver blocks; word 7 is reserved but mapped
+  for (int r = 0; r < NUM_RES; r++) begin
+    add_reg(res_addr(r, 0), $sformatf("RES%0d_KP", r), REG_RW, 0, 32'h001f_ffff, 1'b0, 1'b1);
+    add_reg(res_addr(r, 1), $sformatf("RES%0d_KI", r), REG_RW, 0, 32'h001f_ffff, 1'b0, 1'b1);
+    add_reg(res_addr(r, 2), $sformatf("RES%0d_MAG", r), REG_RW, 0, 32'hffff_ffff, 1'b0, 1'b1);
+    add_reg(res_addr(r, 3), $sformatf("RES%0d_DC", r), REG_RW, 0, 32'h0001_ffff, 1'b0, 1'b1);
+    add_reg(res_addr(r, 4), $sformatf("RES%0d_TRACK", r), REG_RW, 0, 32'h00ff_ffff, 1'b0, 1'b1);
+    add_reg(res_addr(r, 5), $sformatf("RES%0d_ACQ", r), REG_RW, 0, 32'h0000_ffff, 1'b0, 1'b1);
+    add_reg(res_addr(r, 6), $sformatf("RES%0d_SPEED_MAX", r), REG_RW, 0, 32'hffff_ffff, 1'b0, 1'b1);
+    add_reg(res_addr(r, 7), $sformatf("RES%0d_WORD7", r), REG_RW, 0, 32'h0, 1'b0, 1'b1);
+    for (int word = 8; word < 15; word++) begin
+      add_reg(res_addr(r, word), $sformatf("RES%0d_STATUS[%0d]", r, word), REG_LIVE, 0, 0, 1'b1);
+    end
+    add_reg(res_addr(r, 15), $sformatf("RES%0d_FAULT", r), REG_W1C, 0, 32'hff, 1'b0, 1'b1);
+  end
+
   for (int axis = 0; axis < NUM_AXES; axis++) begin
-    add_reg(axis_addr(axis, AX_CTRL), $sformatf("AX%0d_CTRL", axis), REG_RW, 0, 32'h7f1, 1'b0);
+    add_reg(axis_addr(axis, AX_CTRL), $sformatf("AX%0d_CTRL", axis), REG_RW, 0, 32'hfff1, 1'b0);
     add_reg(axis_addr(axis, AX_CMD), $sformatf("AX%0d_CMD", axis), REG_CMD, 0, 32'h1, 1'b1);
     add_reg(axis_addr(axis, AX_REF), $sformatf("AX%0d_REF", axis), REG_RW, 0, '1, 1'b0);
     add_reg(axis_addr(axis, AX_IRQ_STATUS), $sformatf("AX%0d_IRQ_STATUS", axis), REG_W1C, 0, 32'h3f,
@@ -176,8 +209,11 @@ task automatic test_reg_rw();
         2: value = 32'haaaa_5555;
         default: value = $urandom;
       endcase
-      // the axis enable is left to the loop tests
-      if (is_axis_ctrl(desc.addr)) value[AX_CTRL_ENABLE] = 1'b0;
+      // the axis enable is left to the loop tests, and the lending fields to the resolver tests
+      if (is_axis_ctrl(desc.addr)) begin
+        value[AX_CTRL_ENABLE] = 1'b0;
+        value &= ~AX_CTRL_LENDING;
+      end
       if (desc.addr == REG_GLB_CTRL) value[GLB_CTRL_PARK] = 1'b0;
       bus_prot = 3'($urandom);
       write_expect_ok(desc.addr, value, 4'hf, desc.name);
@@ -197,6 +233,8 @@ task automatic test_reg_rw();
 
   // command registers read zero
   read_expect(REG_GLB_CMD, 0, '1, "GLB_CMD");
+  write_expect_ok(REG_RES_CMD, 32'h0, 4'hf, "RES_CMD");
+  read_expect(REG_RES_CMD, 0, '1, "RES_CMD");
   for (int axis = 0; axis < NUM_AXES; axis++) begin
     write_expect_ok(axis_addr(axis, AX_CMD), 32'h0, 4'hf, "AX_CMD");
     read_expect(axis_addr(axis, AX_CMD), 0, ~(32'h1 << AX_CMD_COEF_VALID), "AX_CMD");
@@ -243,10 +281,14 @@ task automatic test_reg_errors();
       14'h002C,
       14'h0030,
       14'h003C,
-      14'h0060,
-      14'h0064,
+      14'h0074,
+      14'h007C,
+      14'h0094,
+      14'h009C,
+      14'h00E0,
       14'h0100,
-      14'h0800,
+      14'h07FC,
+      14'h0A00,
       14'h0FFC,
       14'h3000,
       14'h3004,
@@ -285,6 +327,16 @@ task automatic test_reg_errors();
   access_expect_error(1'b1, REG_CAP_STATUS, "CAP_STATUS");
   for (int i = 0; i < PM_COUNT_WORDS; i++) begin
     access_expect_error(1'b1, REG_PM_COUNT_BASE + PADDR_W'(4 * i), "PM_COUNT");
+  end
+  access_expect_error(1'b1, REG_RES_PERIOD_ACTIVE, "RES_PERIOD_ACTIVE");
+  read_expect(REG_RES_PERIOD_ACTIVE, 40000, '1, "RES_PERIOD_ACTIVE");
+  access_expect_error(1'b1, REG_RES_STATE, "RES_STATE");
+  for (int r = 0; r < NUM_RES; r += 3) begin
+    access_expect_error(1'b1, REG_RES_SET_ACTIVE_BASE + PADDR_W'(4 * r), "RES_SET_ACTIVE");
+    read_expect(REG_RES_SET_ACTIVE_BASE + PADDR_W'(4 * r), 32'h0000_00fa, '1, "RES_SET_ACTIVE");
+    for (int word = 8; word < 15; word++) begin
+      access_expect_error(1'b1, res_addr(r, word), "resolver status");
+    end
   end
   for (int axis = 0; axis < NUM_AXES; axis++) begin
     for (int word = 0; word < PRM_WORDS; word += 7) begin
@@ -333,6 +385,14 @@ task automatic core_accesses_in_reset();
   for (int i = 0; i < PM_COUNT_WORDS; i++) begin
     access_expect_error(1'b0, REG_PM_COUNT_BASE + PADDR_W'(4 * i), "PM_COUNT in core reset");
   end
+  access_expect_error(1'b0, REG_RES_CMD, "RES_CMD in core reset");
+  access_expect_error(1'b1, REG_RES_CMD, "RES_CMD in core reset");
+  access_expect_error(1'b0, REG_RES_STATE, "RES_STATE in core reset");
+  for (int r = 0; r < NUM_RES; r += 5) begin
+    for (int word = 8; word < 15; word++) begin
+      access_expect_error(1'b0, res_addr(r, word), "resolver status in core reset");
+    end
+  end
   for (int axis = 0; axis < NUM_AXES; axis++) begin
     access_expect_error(1'b0, axis_addr(axis, AX_CMD), "AX_CMD in core reset");
     access_expect_error(1'b1, axis_addr(axis, AX_CMD), "AX_CMD in core reset");
@@ -351,6 +411,11 @@ task automatic core_accesses_in_reset();
   read_expect(shadow_addr(3, PRM_TIMER), 32'd777 & prm_mask(PRM_TIMER), '1,
               "PRM_SHADOW in core reset");
   write_expect_ok(cfg_addr(3, 40), 32'h0, 4'hf, "CFG in core reset");
+  write_expect_ok(res_addr(2, 4), 32'h0012_3456, 4'hf, "RES_TRACK in core reset");
+  read_expect(res_addr(2, 4), 32'h0012_3456, '1, "RES_TRACK in core reset");
+  write_expect_ok(res_addr(2, 4), 32'h0, 4'hf, "RES_TRACK in core reset");
+  read_expect(res_addr(2, 15), 0, '1, "RES_FAULT in core reset");
+  read_expect(REG_RES_PERIOD_ACTIVE, 40000, '1, "RES_PERIOD_ACTIVE in core reset");
 endtask
 
 task automatic wait_commit(input int axis, input int limit = 20000);
@@ -881,7 +946,7 @@ function automatic void hx_follow_registers();
   hx_model_reset.delete();
   for (int axis = 0; axis < NUM_AXES; axis++) begin
     hx_follow(axis_addr(axis, AX_REF), '1, 0);
-    hx_follow(axis_addr(axis, AX_CTRL), 32'h7f1, 0);
+    hx_follow(axis_addr(axis, AX_CTRL), 32'hfff1, 0);
     hx_follow(cfg_addr(axis, CFG_SCHED_FIRST), cfg_mask(CFG_SCHED_FIRST), 0);
     hx_follow(cfg_addr(axis, CFG_SCHED_FIRST + 1), cfg_mask(CFG_SCHED_FIRST + 1), 0);
   end
@@ -902,7 +967,7 @@ task automatic test_reset_host_mid();
   write_expect_ok(cfg_addr(2, 5), 32'h0000_0003, 4'hf, "CFG");
   write_expect_ok(shadow_addr(3, PRM_KP_Q), 32'h0001_0000, 4'hf, "PRM_SHADOW");
   write_expect_ok(axis_addr(0, AX_IRQ_ENABLE), 32'h3f, 4'hf, "AX_IRQ_ENABLE");
-  write_expect_ok(REG_GLB_IRQ_ENABLE, 32'h3, 4'hf, "GLB_IRQ_ENABLE");
+  write_expect_ok(REG_GLB_IRQ_ENABLE, 32'hf, 4'hf, "GLB_IRQ_ENABLE");
   write_expect_ok(axis_addr(2, AX_CTRL), 32'h0000_00f0, 4'hf, "AX_CTRL");
   hx_start();
 
@@ -1231,11 +1296,12 @@ task automatic test_reg_commit_other();
     // park stays set, or the commit would be prepared and applied
     write_read_ok(REG_GLB_CTRL, 32'hffff_ffff, 32'h1, "GLB_CTRL");
     write_read_ok(REG_SDM_DIV, 32'hffff_ffc0 | 32'(21 + axis), 32'h3f, "SDM_DIV");
-    write_read_ok(REG_GLB_IRQ_ENABLE, 32'h5a5a_5a5a ^ 32'(axis), 32'h3, "GLB_IRQ_ENABLE");
+    write_read_ok(REG_GLB_IRQ_ENABLE, 32'h5a5a_5a5a ^ 32'(axis), 32'hf, "GLB_IRQ_ENABLE");
     cap_ctrl_strobe(32'ha5c3_3c5a ^ {8{axis[3:0]}}, 4'hf);
-    write_read_ok(axis_addr(axis, AX_CTRL), 32'hffff_fffe ^ 32'(axis << 4), 32'h7f1, "AX_CTRL");
-    write_read_ok(axis_addr(other, AX_CTRL), 32'haaaa_aaaa ^ 32'(axis << 8), 32'h7f1,
-                  "other AX_CTRL");
+    write_read_ok(axis_addr(axis, AX_CTRL), (32'hffff_fffe ^ 32'(axis << 4)) & ~AX_CTRL_LENDING,
+                  32'hfff1, "AX_CTRL");
+    write_read_ok(axis_addr(other, AX_CTRL), (32'haaaa_aaaa ^ 32'(axis << 8)) & ~AX_CTRL_LENDING,
+                  32'hfff1, "other AX_CTRL");
     write_read_ok(axis_addr(axis, AX_REF), 32'h1234_8765 ^ 32'(axis), '1, "AX_REF");
     write_read_ok(axis_addr(axis, AX_IRQ_ENABLE), 32'hffff_ffea ^ 32'(axis), 32'h3f,
                   "AX_IRQ_ENABLE");

@@ -175,6 +175,37 @@ task automatic plant_currents(input int axis, output real d, output real q);
   endcase
 endtask
 
+// encoder model readings, taken past the rising edge at which the model counts
+task automatic enc_count(input int axis, output longint count);
+  plant_settle();
+  case (axis)
+    0: count = g_axis[0].u_enc.count;
+    1: count = g_axis[1].u_enc.count;
+    2: count = g_axis[2].u_enc.count;
+    default: count = g_axis[3].u_enc.count;
+  endcase
+endtask
+
+task automatic enc_position(input int axis, output longint position);
+  plant_settle();
+  case (axis)
+    0: position = g_axis[0].u_enc.position;
+    1: position = g_axis[1].u_enc.position;
+    2: position = g_axis[2].u_enc.position;
+    default: position = g_axis[3].u_enc.position;
+  endcase
+endtask
+
+task automatic enc_sector(input int axis, output int sector);
+  plant_settle();
+  case (axis)
+    0: sector = g_axis[0].u_enc.sector;
+    1: sector = g_axis[1].u_enc.sector;
+    2: sector = g_axis[2].u_enc.sector;
+    default: sector = g_axis[3].u_enc.sector;
+  endcase
+endtask
+
 // job scoreboard state
 sid_ref_pkg::sid_ref_model ref_model = new();
 sid_prm_words_t sb_prm[NUM_AXES];
@@ -1394,6 +1425,8 @@ endtask
 task automatic test_encoder_fault_trip();
   axis_setup_t setups[NUM_AXES];
   logic [31:0] data;
+  longint position;
+  int sector;
   foreach (setups[i]) setups[i] = default_setup();
   bring_up(4'b0001, setups);
   bus_write(cfg_addr(0, CFG_PROT_FIRST + 0),
@@ -1407,11 +1440,13 @@ task automatic test_encoder_fault_trip();
 
   // position and Hall sector against the encoder model
   bus_read(status_addr(0, ST_ENC_FIRST + 0), data);
-  check(longint'(data[23:0]) == g_axis[0].u_enc.position, $sformatf(
-        "position %0d, encoder at %0d", data[23:0], g_axis[0].u_enc.position));
+  enc_position(0, position);
+  check(longint'(data[23:0]) == position, $sformatf(
+        "position %0d, encoder at %0d", data[23:0], position));
   bus_read(status_addr(0, ST_ENC_FIRST + 4), data);
-  check(int'(data[14:12]) == g_axis[0].u_enc.sector, $sformatf(
-        "Hall sector %0d, encoder in %0d", data[14:12], g_axis[0].u_enc.sector));
+  enc_sector(0, sector);
+  check(int'(data[14:12]) == sector, $sformatf(
+        "Hall sector %0d, encoder in %0d", data[14:12], sector));
 
   // a glitch shorter than the filter is ignored
   g_axis[0].u_enc.glitch(0, 2);
@@ -1612,6 +1647,7 @@ task automatic test_park_resume();
   logic [31:0] counts_before[PM_COUNT_WORDS];
   logic [31:0] counts_after[PM_COUNT_WORDS];
   logic [31:0] position;
+  longint encoder;
   foreach (setups[i]) setups[i] = default_setup();
   bring_up(4'b0001, setups);
   set_reference(0, 0.0, 0.1);
@@ -1623,7 +1659,8 @@ task automatic test_park_resume();
   wait_cycles(400);
   bus_read(REG_GLB_STATUS, data);
   check(data[0] && data[3:2] == 2, $sformatf("GLB_STATUS %08h after a park request", data));
-  check(data[10:4] == 0, $sformatf("domains enabled while parked: GLB_STATUS %08h", data));
+  check(data[10:4] == 0 && data[16:12] == 0, $sformatf(
+        "domains enabled while parked: GLB_STATUS %08h", data));
   check(gate[5:0] == 6'b0, "gates on while parked");
   check(irq[NUM_AXES] === 1'b1, "PARKED interrupt line low");
   bus_read(REG_GLB_IRQ_STATUS, data);
@@ -1645,8 +1682,9 @@ task automatic test_park_resume();
   end
   wait_cycles(50);
   bus_read(status_addr(0, ST_ENC_FIRST + 0), position);
-  check(longint'(position[23:0]) == g_axis[0].u_enc.position, $sformatf(
-        "position %0d while parked, encoder at %0d", position[23:0], g_axis[0].u_enc.position));
+  enc_position(0, encoder);
+  check(longint'(position[23:0]) == encoder, $sformatf(
+        "position %0d while parked, encoder at %0d", position[23:0], encoder));
 
   // leave park; the gates come back with fresh compares
   bus_write(REG_GLB_IRQ_STATUS, 32'h1 << GLB_IRQ_PARKED);

@@ -20,17 +20,6 @@ always @(posedge clk) begin
   if (gate_on_armed && gate_on_first < 0 && gate[5:0] != 6'b0) gate_on_first = cycle;
 end
 
-// encoder model readings, taken past the rising edge at which the model counts
-task automatic enc_count(input int axis, output longint count);
-  plant_settle();
-  case (axis)
-    0: count = g_axis[0].u_enc.count;
-    1: count = g_axis[1].u_enc.count;
-    2: count = g_axis[2].u_enc.count;
-    default: count = g_axis[3].u_enc.count;
-  endcase
-endtask
-
 always @(posedge clk) begin
   longint count;
   enc_count(0, count);

@@ -833,12 +833,7 @@ task automatic soak_check_positions(input string label);
   for (int axis = 0; axis < NUM_AXES; axis++) begin
     longint expected;
     bus_read(status_addr(axis, ST_ENC_FIRST + 0), data);
-    case (axis)
-      0: expected = g_axis[0].u_enc.position;
-      1: expected = g_axis[1].u_enc.position;
-      2: expected = g_axis[2].u_enc.position;
-      default: expected = g_axis[3].u_enc.position;
-    endcase
+    enc_position(axis, expected);
     check(longint'(data[23:0]) == expected, $sformatf("axis %0d %s: position %0d, encoder at %0d",
                                                       axis, label, data[23:0], expected));
   end
