@@ -33,8 +33,9 @@ module sid_pwm_ref
   localparam int VOLT_W = 21;
   localparam int DUTY_W = FRAC + 1;
   localparam int PRODUCT_W = DUTY_W + PERIOD_W;
-  localparam int HALF_W = PERIOD_W / 2;
-  localparam int PART_W = DUTY_W + HALF_W;
+  localparam int NIBBLE_W = 4;
+  localparam int PARTS = PERIOD_W / NIBBLE_W;
+  localparam int PART_W = DUTY_W + NIBBLE_W;
   localparam int SUM_W = PRODUCT_W + 2;
   localparam int CLARKE_W = Q15_W + OPERAND_W;
   localparam int LIMIT_W = PERIOD_W + 4;
@@ -279,11 +280,11 @@ module sid_pwm_ref
     end
   end
 
-  // partial products over the low and high byte of the period
+  // partial products over the four nibbles of the period; two bytes had left the multiplier too deep
+  // for the clock in some synthesis runs
   logic valid5_q;
   logic [1:0] phase5_q;
-  logic [PART_W-1:0] part_low5_q;
-  logic [PART_W-1:0] part_high5_q;
+  logic [PART_W-1:0] part5_q[PARTS];
   sid_period_t period5_q;
   logic hyst5_q;
   logic resume5_q;
@@ -301,8 +302,9 @@ module sid_pwm_ref
 
   always_ff @(posedge clk_i) begin
     if (lane_busy_q) begin
-      part_low5_q <= duty4_q[0] * period4_q[HALF_W-1:0];
-      part_high5_q <= duty4_q[0] * period4_q[PERIOD_W-1:HALF_W];
+      for (int part = 0; part < PARTS; part++) begin
+        part5_q[part] <= duty4_q[0] * period4_q[NIBBLE_W*part+:NIBBLE_W];
+      end
       phase5_q <= lane_phase_q;
       period5_q <= period4_q;
       hyst5_q <= hyst4_q;
@@ -334,7 +336,8 @@ module sid_pwm_ref
 
   always_ff @(posedge clk_i) begin
     if (valid5_q) begin
-      product6_q <= PRODUCT_W'(part_low5_q) + (PRODUCT_W'(part_high5_q) << HALF_W);
+      product6_q <= PRODUCT_W'(part5_q[0]) + (PRODUCT_W'(part5_q[1]) << NIBBLE_W)
+          + (PRODUCT_W'(part5_q[2]) << (2 * NIBBLE_W)) + (PRODUCT_W'(part5_q[3]) << (3 * NIBBLE_W));
       phase6_q <= phase5_q;
       period6_q <= period5_q;
       hyst6_q <= hyst5_q;
