@@ -1,4 +1,3 @@
-rtl/angle/sid_angle_adder.sv
 rtl/angle/sid_angle_multiplier.sv
 rtl/angle/sid_angle_filter.sv
 rtl/angle/sid_angle_divider.sv

@@ -311,7 +311,7 @@ module sid_angle_axis
   logic [CPR_W-1:0] position_down;
 
   // the candidates do not wait for the decoder
-  sid_angle_adder #(
+  sid_prefix_adder #(
       .WIDTH(CPR_W)
   ) u_position_up (
       .a_i(position_q),
@@ -320,7 +320,7 @@ module sid_angle_axis
       .sum_o(position_up)
   );
 
-  sid_angle_adder #(
+  sid_prefix_adder #(
       .WIDTH(CPR_W)
   ) u_position_down (
       .a_i(position_q),
@@ -329,7 +329,7 @@ module sid_angle_axis
       .sum_o(position_down)
   );
 
-  sid_angle_adder #(
+  sid_prefix_adder #(
       .WIDTH(EINC_W)
   ) u_angle_up (
       .a_i(angle_q),
@@ -338,7 +338,7 @@ module sid_angle_axis
       .sum_o(angle_up)
   );
 
-  sid_angle_adder #(
+  sid_prefix_adder #(
       .WIDTH(EINC_W)
   ) u_angle_down (
       .a_i(angle_q),
@@ -347,7 +347,7 @@ module sid_angle_axis
       .sum_o(angle_down)
   );
 
-  sid_angle_adder #(
+  sid_prefix_adder #(
       .WIDTH(EINC_W)
   ) u_angle_wrap (
       .a_i('0),
@@ -457,7 +457,7 @@ module sid_angle_axis
   assign speed_accept = speed_done_i && !flush_q && !stopped_q && active;
 
   // remaining minus the speed, negative when the top bit is set
-  sid_angle_adder #(
+  sid_prefix_adder #(
       .WIDTH(EXTRA_W + 1)
   ) u_remaining (
       .a_i({1'b0, remaining_q}),
@@ -640,7 +640,7 @@ module sid_angle_axis
   logic [EXTRA_W-1:0] term_forward;
   logic [EXTRA_W-1:0] angle_sum;
 
-  sid_angle_adder #(
+  sid_prefix_adder #(
       .WIDTH(EXTRA_W)
   ) u_term (
       .a_i(einc_extra_q),
@@ -649,7 +649,7 @@ module sid_angle_axis
       .sum_o(term_forward)
   );
 
-  sid_angle_adder #(
+  sid_prefix_adder #(
       .WIDTH(EXTRA_W)
   ) u_angle_sum (
       .a_i(base_q),

@@ -42,7 +42,7 @@ module sid_angle_index #(
   // The difference is taken from the captured position a cycle after the index, together with
   // the difference plus cpr, so that the first fold is a select. The reference cannot change in
   // that cycle, because it is only set by an index that starts no check.
-  sid_angle_adder #(
+  sid_prefix_adder #(
       .WIDTH(CHECK_W)
   ) u_index_diff (
       .a_i({1'b0, index_pos_q}),
@@ -55,7 +55,7 @@ module sid_angle_index #(
   assign wrap_carry = (({1'b0, index_pos_q} & ~{1'b0, reference_q}) |
       ({1'b0, index_pos_q} & {1'b0, cpr_i}) | (~{1'b0, reference_q} & {1'b0, cpr_i})) << 1;
 
-  sid_angle_adder #(
+  sid_prefix_adder #(
       .WIDTH(CHECK_W)
   ) u_index_wrapped (
       .a_i(wrap_sum),
@@ -66,7 +66,7 @@ module sid_angle_index #(
 
   // The second fold subtracts cpr and compares with cpr/2 in parallel, so that the compare only
   // selects. The margin is one bit wider, because cpr/2 - diff reaches 1.5 cpr.
-  sid_angle_adder #(
+  sid_prefix_adder #(
       .WIDTH(CHECK_W)
   ) u_fold_sub (
       .a_i(diff2_q),
@@ -75,7 +75,7 @@ module sid_angle_index #(
       .sum_o(fold_sub)
   );
 
-  sid_angle_adder #(
+  sid_prefix_adder #(
       .WIDTH(CHECK_W + 1)
   ) u_fold_margin (
       .a_i({3'b000, cpr_i[CPR_W-1:1]}),

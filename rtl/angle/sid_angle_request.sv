@@ -204,7 +204,7 @@ module sid_angle_request
   assign final_carry = ((product_sum_q & product_carry_q) | (product_sum_q & addend) |
       (product_carry_q & addend)) << 1;
 
-  sid_angle_adder #(
+  sid_prefix_adder #(
       .WIDTH(SUM_W)
   ) u_total (
       .a_i(final_sum),

@@ -140,7 +140,7 @@ module sid_angle_resolver
   sid_omega_t speed_electrical;
   logic [FACTOR_W-1:0] factor;
 
-  sid_angle_adder #(
+  sid_prefix_adder #(
       .WIDTH(ANGLE_W)
   ) u_base_adder (
       .a_i(base_sum_q),
@@ -149,7 +149,7 @@ module sid_angle_resolver
       .sum_o(base)
   );
 
-  sid_angle_adder #(
+  sid_prefix_adder #(
       .WIDTH(ACCUMULATOR_W)
   ) u_speed_adder (
       .a_i(speed_sum_q),
@@ -278,7 +278,7 @@ module sid_angle_resolver
     assign advance_carry = ((advance_a & advance_b) | (advance_a & advance_c) |
         (advance_b & advance_c)) << 1;
 
-    sid_angle_adder #(
+    sid_prefix_adder #(
         .WIDTH(ACCUMULATOR_W)
     ) u_advance (
         .a_i(advance_sum),
@@ -297,7 +297,7 @@ module sid_angle_resolver
     assign start_carry = ((level_sum & level_carry) | (level_sum & start_offset) |
         (level_carry & start_offset)) << 1;
 
-    sid_angle_adder #(
+    sid_prefix_adder #(
         .WIDTH(ACCUMULATOR_W)
     ) u_start (
         .a_i(start_sum),

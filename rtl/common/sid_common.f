@@ -16,5 +16,6 @@ rtl/common/sid_res_if.sv
 rtl/common/sid_pm_if.sv
 rtl/common/sid_sync.sv
 rtl/common/sid_clock_gate.sv
+rtl/common/sid_prefix_adder.sv
 rtl/common/sid_ram_sp.sv
 rtl/common/fakeram7_256x32.sv

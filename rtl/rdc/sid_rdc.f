@@ -1,7 +1,6 @@
 rtl/rdc/sid_rdc_sine.sv
 rtl/rdc/sid_rdc_exc.sv
 rtl/rdc/sid_rdc_atan.sv
-rtl/rdc/sid_rdc_adder.sv
 rtl/rdc/sid_rdc_cordic.sv
 rtl/rdc/sid_rdc_mul.sv
 rtl/rdc/sid_rdc_engine.sv

@@ -133,7 +133,7 @@ module sid_rdc_cordic
   xy_t  x_next;
   xy_t  y_next;
 
-  sid_rdc_adder #(
+  sid_prefix_adder #(
       .WIDTH(XY_W)
   ) u_x_adder (
       .a_i(x_q),
@@ -142,7 +142,7 @@ module sid_rdc_cordic
       .sum_o(x_next)
   );
 
-  sid_rdc_adder #(
+  sid_prefix_adder #(
       .WIDTH(XY_W)
   ) u_y_adder (
       .a_i(y_q),
@@ -165,7 +165,7 @@ module sid_rdc_cordic
       .inv_gain_o(inv_gain_o)
   );
 
-  sid_rdc_adder #(
+  sid_prefix_adder #(
       .WIDTH(32)
   ) u_z_adder (
       .a_i(z_q),

@@ -90,7 +90,7 @@ module sid_rdc_mul (
   // final carry-propagate add
   row_t product;
 
-  sid_rdc_adder #(
+  sid_prefix_adder #(
       .WIDTH(PRODUCT_W)
   ) u_adder (
       .a_i(sum_q),

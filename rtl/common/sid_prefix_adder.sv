@@ -1,4 +1,4 @@
-module sid_angle_adder #(
+module sid_prefix_adder #(
     parameter int WIDTH = 32
 ) (
     input  logic [WIDTH-1:0] a_i,
@@ -8,7 +8,7 @@ module sid_angle_adder #(
 );
 
   // Parallel-prefix carries (Kogge-Stone). Synthesis builds a written + as a ripple of full adders,
-  // which is too slow for the wide adds of the angle and speed paths.
+  // which is too slow for the wide adds of the angle, speed and resolver paths.
   logic [WIDTH-1:0] propagate;
   logic [WIDTH-1:0] group_generate;
   logic [WIDTH-1:0] group_propagate;
