@@ -376,8 +376,8 @@ the requirements and the plan. A row whose test has not landed, or whose fix is 
        for that cycle, shorter than MIN_PULSE. The fault was in release 1.0; ``top_encoder_fault_trip``
        shows the same pulse but did not check for it.
      - high
-     - The running flag is held clear while ``trip.override`` is high, so the gates stay all-off after
-       a re-arm until the first compares written after it load.
+     - Every request is held low in the cycle of ``trip.released`` as well, so the gates stay all-off
+       after a re-arm until the first compares written after it load.
      - ``top_res_faults`` (gates all-off from the re-arm to the first job on a valid resolver, for
        seven faults)
 

@@ -3290,15 +3290,16 @@ Gate enable
 The running flag of the axis (PWM_CARRIER bit 17) goes high at the first transfer of compares written
 since it was last cleared, and is high in that load-point cycle. It is cleared, and the shadow emptied, in the cycle after any of:
 
-* ``cfg.axis_enable[AXIS]`` low, ``pm.parked`` high, ``pm.en_axis[AXIS]`` low or
-  ``trip.override[AXIS]`` high (held clear while any of them lasts), so that no request of the old
-  compares reaches the gates in the cycle in which an override ends;
+* ``cfg.axis_enable[AXIS]`` low, ``pm.parked`` high or ``pm.en_axis[AXIS]`` low (held clear while any
+  of them lasts);
 * ``trip.released[AXIS]``;
 * ``cfg.evt_lock_lost[AXIS]``, the pulse with which the sigma-delta bank reports that the axis has
   lost lock.
 
 Compares count as written when their ``compares_ready`` comes after the last cycle with a cause, even
-if their ``vref.valid`` came before it. While the running flag is low every request is low.
+if their ``vref.valid`` came before it. While the running flag is low every request is low, and so is
+every request in the cycle of ``trip.released[AXIS]``, so that no request of the compares from before
+a trip reaches the gates when the override ends.
 
 After a loss of lock the samples of the axis are unsettled for three decimations and no job is issued
 for them, so the compares that set the running flag again come from the first job issued after the samples

@@ -161,10 +161,8 @@ module sid_pwm
 
   assign shadow_has = shadow_full_q || compares_ready;
   assign lock_lost = cfg.evt_lock_lost[AXIS];
-  // cleared all through an override, so that no request of the old compares reaches the gates in
-  // the cycle of the release
   assign clear_now = !cfg.axis_enable[AXIS] || pm.parked || !pm.en_axis[AXIS] ||
-      trip.override[AXIS] || trip.released[AXIS] || lock_lost;
+      trip.released[AXIS] || lock_lost;
 
   // compares for a new PERIOD load at a zero vertex in every load mode, so no low pulse spans it
   logic period_new;
@@ -589,7 +587,9 @@ module sid_pwm
   );
 
   logic [GATES_PER_AXIS-1:0] gate_request;
-  assign gate_request = running_q ? request : '0;
+  // The running flag clears only at the end of the release cycle, so the requests are held low in
+  // that cycle too; otherwise the compares from before the trip reach the gates for one cycle.
+  assign gate_request = (running_q && !trip.released[AXIS]) ? request : '0;
 
   // status counters
   logic [COUNT_W-1:0] transfers_q;
