@@ -652,6 +652,11 @@ channel pins. The points are declared in ``sid_cover_resolver`` (``dv/bfm``), wh
      - ``rdc_queue``, ``top_res_coincident``
      - ``cover_res_coincident``, ``make formal-rdc-service``
    * - RES-7
+     - Lent pairs in the bank: a settled decimation of a pair at a mark, a rail flag, and a channel
+       fault of a pair (stuck bit, missing clock or lock fault) reaching the resolver.
+     - ``sdm_lend_lock``, ``sdm_lend_faults``, ``sdm_lend_loss``
+     - ``cover_res_bank_settled``, ``cover_res_bank_rail``, ``cover_res_bank_fault``
+   * - RES-8
      - Park with resolvers: only the encoder, register and resolver domains and the lenders' filter
        domains enabled, the counters equal to the testbench's count; the excitation starts and stops
        with the first and last resolver.

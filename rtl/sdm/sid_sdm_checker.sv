@@ -172,11 +172,11 @@ module sid_sdm_checker
     a_res_rail_active :
     assert property (!active_i[2*p] |-> !res_rail_i[p][0]);
 
-    c_res_settled :
+    cover_res_bank_settled :
     cover property (res_valid_i[p] && res_settled_i[p]);
-    c_res_rail :
+    cover_res_bank_rail :
     cover property (res_valid_i[p] && res_rail_i[p] != '0);
-    c_res_fault :
+    cover_res_bank_fault :
     cover property (res_fault_i[p]);
   end
 
