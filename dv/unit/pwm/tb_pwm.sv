@@ -712,7 +712,8 @@ module tb_pwm;
     if (rst_n && check_enable) begin
       for (int n = 0; n < NUM_AXES; n++) begin
         bit [5:0] want_request;
-        want_request = m_running[n] ? m_request[n] : '0;
+        // requests are held low in the cycle of a release, as while the running flag is low
+        want_request = (m_running[n] && !trip.released[n]) ? m_request[n] : '0;
         checks++;
         if (gate.request[n] !== want_request) mismatch(n, "request", gate.request[n], want_request);
         if (cfg.pwm_status[n][0][17] !== m_running[n]) begin
