@@ -4,23 +4,28 @@ Siderite-FOC closes the current loops of four permanent-magnet motors. Each axis
 channels (three phase currents and the DC-link voltage), an encoder and Hall interface, a
 center-aligned modulator with dead time and six gate outputs. The control arithmetic of all four axes
 runs on one shared, microcoded datapath, scheduled per sample by deadline, and a registered trip path
-overrides every gate without passing through a gated clock. The block is written in SystemVerilog for
-400 MHz on ASAP7.
+overrides every gate without passing through a gated clock. An axis that drives no motor can lend its
+channels to two resolvers, and a motor axis can take its angle from one of them. The block is written
+in SystemVerilog for 400 MHz on ASAP7.
 
 ```
  sd_data_i[15:0] --> sid_sdm_bank --samples--> sid_sched --job--> sid_dp --v alpha/beta--> sid_pwm x4
- sd_clk_o[15:0]  <--/   |   \                    ^   ^              |    \--i refs--+          |
-                        |    \--comparator-----+ |   +--sin/cos--   |               v   switch |
-                        |        values, flags  | |    sid_cordic   |          sid_hyst x4 ----+
-                        |                      v |         ^        +--records--> sid_cap (SRAM ring)
- drv_fault_ni[11:0] ----|-----------------> sid_prot (trip latches, gate stage) <---- gate requests
- enc/hall ----------------------------------> sid_angle --angles--+              --> gate_o[23:0]
+ sd_clk_o[15:0]  <--/   |  |  \                  ^   ^              |    \--i refs--+          |
+                        |  |   \--comparator---+ |   +--sin/cos--   |               v   switch |
+                        |  |       values, flags | |    sid_cordic   |          sid_hyst x4 ----+
+                        |  |                     v |         ^        +--records--> sid_cap (SRAM ring)
+ drv_fault_ni[11:0] ----|--|----------------> sid_prot (trip latches, gate stage) <---- gate requests
+ enc/hall --------------|--|----------------> sid_angle --angles--+              --> gate_o[23:0]
+                        |  |  lent pairs            ^ resolver angle, valid, fault
+                        |  +-------------> sid_rdc -+  (excitation, marks, tracking)
+                        +--------marks----/    \--> res_exc_o, res_exc_en_o
  APB4 <--> sid_host (registers, shadow sets, capture window, interrupts) --> irq_o[4:0]
            sid_pm (clock gates, park)
 ```
 
-This is release 1.0. The measured results below were taken on it, and the known issues list what
-stands: requirement figures that are missed, tests that fail, and weaknesses found and left.
+This is release 1.1, release 1.0 with the resolver interface. The measured results below were taken
+on it, and the known issues list what stands: requirement figures that are missed, tests that fail,
+and weaknesses found and left.
 
 ## Features
 
@@ -68,6 +73,17 @@ stands: requirement figures that are missed, tests that fail, and weaknesses fou
   counters.
 - Capture buffer: a ring of 256 records of 128 bits on four single-port SRAM macros, software and
   fault triggers with a programmed number of post-trigger records, read through an APB window.
+- Resolver interface: an axis held disabled lends its channel pairs to two resolvers (at most two
+  lending axes), one excitation from a quarter-wave table through a second-order modulator on
+  `res_exc_o` with its amplifier enable `res_exc_en_o`, a committed excitation set (period, OSR and
+  phase delay per resolver) applied at a positive peak, demodulation marks at the peak plus the phase
+  delay plus the filter's group delay, and `sid_rdc` with a queue of four, a 20-iteration vectoring
+  CORDIC and a type-II tracking loop per resolver that predicts by the cycles counted since the last
+  used stamp. Angle valid after a run of good updates, an acquisition time-out, magnitude, rail,
+  DC-level, tracking-error, speed and channel checks raised as the motor axis's position-sensor fault,
+  and no job of an axis until its resolver is valid. The angle unit turns the resolver angle into the
+  electrical angle by the pole-pair ratio and offset, extrapolated from the stamp. Each axis domain is
+  split into a filter and a modulator domain, and a resolver domain holds `sid_rdc`.
 - APB4 host interface with shadow and active parameter sets, per-axis interrupts and a C register
   header (`sw/sid_regs.h`) checked against the RTL's register map. PRDATA, PREADY and PSLVERR leave
   from registers, and no path runs from an input port to an output port.
@@ -87,7 +103,7 @@ The tools that run each step, and their versions, are listed in `tools/README.rs
 | `make elab` | synthesis elaboration with no latch, loop, undriven or multiply driven net allowed |
 | `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv`, each against its tests |
 | `make mutants-equiv` | eqy proofs, on the unit that holds each, of the surviving mutants listed in `dv/mutants/equivalent.txt` |
-| `make formal` | SymbiYosys proofs of the scheduler, CORDIC queue, gate stage, power manager, capture ring and hysteresis limits |
+| `make formal` | SymbiYosys proofs of the scheduler, CORDIC queue, gate stage, power manager, capture ring, hysteresis limits and the resolver unit's sample service |
 | `make coverage` | line and branch coverage of the RTL and the test plan's cover points from the Verilator runs |
 | `make coverage-report` | the same report from the data of a `COVERAGE=1 make test` run; it fails on a cover point with no hit |
 | `make synth` | synthesis of the whole block at the slow corner with a timing report in `build/synth` |
@@ -104,7 +120,7 @@ mutants beside the test list (with coverage data), and then the coverage report.
 | datapath clock enable at that load | at most 25% | 24.2% (longest enable 121 cycles) | `make test` (top_deadbeat_latency) |
 | the same under PI | | 130 cycles, 19.0% | `make test` (top_four_axis) |
 | hysteresis on one axis, deadbeat on three | 160 cycles on the deadbeat axes | 160 cycles, 22.9%; every switching change 6 cycles after its comparator output | `make test` (top_hyst_load) |
-| domains enabled while parked | encoder and register domains only | 0 enabled cycles of the datapath, CORDIC, axis and capture domains over 10,096 parked cycles, counters equal to the testbench's count | `make test` (top_cap_park) |
+| domains enabled while parked | encoder and register domains only | 0 enabled cycles of the datapath, CORDIC, filter, modulator, resolver and capture domains over 10,096 parked cycles, counters equal to the testbench's count | `make test` (top_cap_park) |
 | iq step with a matched plant, deadbeat | within 2% in two samples | 1.16% of the step at the second sample and at most 1.41% over the twelve after it; a step of id and iq together reaches 2.94% (see known issues) | `make test` (top_deadbeat_step) |
 | dq currents and voltages against double precision, 10,000 random deadbeat jobs with random filter shares (4,305 on the voltage circle, 1,650 with a cross-coupling voltage at or above the DC link) | within 2 LSB | largest error id 0.51, iq 0.51, vd 1.03, vq 1.20, v_alpha 0.89, v_beta 1.13 LSB, the worse of the two simulators | `make test` (dp_deadbeat) |
 | the same, 10,000 random PI jobs | within 2 LSB | largest error 1.16 LSB (v_alpha) | `make test` (dp) |
@@ -117,14 +133,25 @@ mutants beside the test list (with coverage data), and then the coverage report.
 | hysteresis current error | the specification's band plus loop-delay bound | 0.58 of the bound in the variable form, 0.71 in the limited form | `make test` (top_hyst_track_var, top_hyst_track_lim) |
 | capture pre-trigger history | | 224 records before a fault trigger with 32 after, none missing or repeated | `make test` (top_cap_pretrigger) |
 | CORDIC sine and cosine | at least 24 correct bits | largest error 4.8 LSB of Q2.30 | `make test` (cordic) |
-| clock at the slow corner | 2.5 ns | setup slack +25.9 ps, layout estimate met with 12 ps to spare; 238,224 cells, 33,643 um2 | `make synth` |
-| layout of the whole block, WC and BC corners at 2.5 ns | no negative slack, every net routed, no router DRC violation | setup slack +314.1 ps (WC) and +696.4 ps (BC), hold slack +11.5 ps (WC) and +7.0 ps (BC); 300,043 nets, none unrouted, 0 DRC violations; 291,016 cells and 4 macros, cell area 36,699 um2, macros 1,404 um2, die 263.5 x 263.5 um, utilization 56.7% | `make pnr` |
+| resolver angle and speed against double precision, 10,000 random tracking updates with skips and set changes | within 2 LSB | largest error psi 0.020 and angle 0.019 LSB of 2^-16 turn, speed 0.308 LSB of 2^-32 turn per cycle, the worse of the two simulators | `make test` (rdc_track_random) |
+| filter outputs of a mark to the angle unit holding the new angle, one resolver | 48 cycles (budget) | 37 cycles: the update 33 cycles after the samples, taken by the angle unit 4 cycles later | `make test` (rdc_queue, top_res_track) |
+| the same for the last of four resolvers whose marks coincide | 200 cycles (budget) | 130 cycles (update after 126) | `make test` (rdc_queue, top_res_coincident) |
+| resolver angle error with the testbench's resolver model, constant speed from standstill to 400 turns/s | within 0.1 degree | worst 0.0115 degree (at -400 turns/s), 0.0032 at standstill | `make test` (top_res_track) |
+| the same at 10,000 turns/s^2, through the wrap at the highest speed | within 0.5 degree | worst 0.0170 degree | `make test` (top_res_track) |
+| excitation set changed at 300 turns/s (20 to 10 to 20 kHz with the OSR) | no jump beyond the tracking target, no trip | worst 0.0086 degree, no fault, no trip | `make test` (top_res_set_change) |
+| deadbeat iq step with a matched plant on a resolver axis | within 2% in two samples | 1.26% at most from the second sample (see known issues for other rotor angles) | `make test` (top_res_deadbeat_step) |
+| open sine or cosine winding at resolver angle 0 and at another angle, lost excitation, stuck bit | trip within two excitation periods (40,000 cycles) with a count of one | 7,723 to 8,269 cycles for the windings and the excitation, 1,273 for the stuck bit, one trip each | `make test` (top_res_faults) |
+| motor axis enabled on a resolver that is not valid | gates all-off until the angle is valid | all-off through 43 skipped slots, first job after VALID with its Park angle within 0.065 electrical degree | `make test` (top_res_rs1) |
+| three motors, two on resolvers, one lender, deadbeat at 200 kHz staggered | 160 cycles, 25% datapath duty | 154 cycles on every motor axis, 18.15% | `make test` (top_res_load) |
+| domains enabled while parked with resolvers | encoder, register and resolver domains and the lenders' filter domains only | GLB_STATUS 0x00010a0b: the lender's filter domain and the resolver domain enabled in every parked cycle, nothing else; all 13 counters equal to the testbench's count | `make test` (top_res_park) |
+| clock at the slow corner | 2.5 ns | setup slack +103.7 ps, layout estimate met with 16 ps to spare; 311,069 cells, 43,698 um2 (an earlier run of nearly the same RTL gave +26.0 ps) | `make synth` |
+| layout of the whole block, WC and BC corners at 2.5 ns | no negative slack, every net routed, no router DRC violation | setup slack +179.4 ps (WC) and +647.5 ps (BC), hold slack +24.9 ps (WC) and +3.9 ps (BC); 454,109 nets, none unrouted, 0 DRC violations; 441,362 cells and 4 macros, cell area 53,788 um2, macros 1,404 um2, die 299.7 x 299.7 um, utilization 63.2% | `make pnr` |
 | synthesized netlist in the closed loop | one top-level test passes | top_pi_step passes with the netlist driving the pins and its outputs equal to the RTL's in every cycle | `make pnr` (pnr-gate-test) |
-| control outputs after a reset from an unknown state | known within the specification's bound (one edge) | gate_o, sd_clk_o, pready_o, pslverr_o and irq_o known from the first reset edge | `make pnr` (pnr-gate-reset) |
+| control outputs after a reset from an unknown state | known within the specification's bound (one edge) | gate_o, sd_clk_o, pready_o, pslverr_o, irq_o, res_exc_o and res_exc_en_o known from the first reset edge | `make pnr` (pnr-gate-reset) |
 | equivalence of the synthesized and routed netlists with the RTL | proved | both proved equivalent (macros compared at their pins) | `make pnr` (pnr-equiv-synth, pnr-equiv-route) |
-| line and branch coverage of the RTL over every test on Verilator, and the test plan's cover points | 90%, every point hit | 99.2% of lines and 99.3% of branches with 61 exclusions; all 84 cover points hit | `make coverage-report` |
-| mutants | every one caught or proved equivalent, at most two waived | 45 of 51 caught, 5 proved equivalent by eqy (M31, M36, M42, M54, M57), 1 waived (M03) | `make mutants`, `make mutants-equiv` |
-| continuous integration on a clean clone | about half an hour | 24.5 minutes with an empty home directory and a layout run beside it on the machine (formal 11, lint 3, mutants 10 minutes beside the test list of 24 minutes) | `bash .ci/run` |
+| line and branch coverage of the RTL over every test on Verilator, and the test plan's cover points | 90%, every point hit | 99.2% of lines and 98.6% of branches with 61 exclusions; all 108 cover points hit (three of them under their former names, see below) | `make coverage-report` |
+| mutants | every one caught or proved equivalent, at most two waived | 65 of 75 caught, 8 proved equivalent by eqy (M31, M36, M42, M54, M57, M60, M65, M70), 2 waived (M03, M69) | `make mutants`, `make mutants-equiv` |
+| continuous integration on a clean clone | about half an hour | 49 minutes with an empty home directory on a machine that ran two layouts and other test runs beside it (test list 47, formal 18, mutants 26, lint 5 minutes); not yet timed on an idle machine | `bash .ci/run` |
 
 ## Known issues
 
@@ -151,6 +178,30 @@ Tests that fail (they run in every `make test` and are listed in `dv/known_failu
   above.
 
 Weaknesses found and left:
+
+- The last full run of `bash .ci/run` was on an earlier commit of this release. Its lint, elab,
+  formal and mutant steps passed. Its test list ended 304 passed, 4 failed: `top_driver_fault_trip`
+  and `top_windup_hold` on both simulators, which failed on a first fix of the re-arm pulse (review
+  G1) that stopped compares from loading during a trip and was then replaced. Its coverage report
+  failed only because three cover points of the bank were not in the test plan, since renamed and
+  listed. After those changes the affected tests were run again on both simulators (pwm, prot,
+  the trip, re-arm and resolver fault tests, angle, cordic, the resolver unit tests), and `make synth`
+  and `make pnr` ran on the final RTL.
+
+- A DC-level fault of a resolver is judged at negative peaks only, so its fault level falls after the
+  next positive-peak update while the fault lasts, and a re-arm in that half period releases the axis,
+  which trips again at the next negative peak (two trips for one open winding in a probe of
+  `top_res_faults`). No job is issued meanwhile, because the resolver is not valid, so the gates stay
+  all-off.
+- The deadbeat iq step depends on the rotor angle: in a probe at electrical angle 0.84 turn the
+  resolver axis reached 3.03% at the third sample and an encoder axis at the same angle 2.46%, against
+  1.26% and 1.16% at the tests' angles. It is the switching ripple of the known issue above, not the
+  resolver, whose frame error at the jobs was 0.009 electrical degree.
+- At most two axes lend, so at most four resolvers exist, and each is tied to the pair of its lender.
+  Whether a peak that came before a resolver turned on, with its stamp after the turn-on, gives a mark
+  is not specified; no test depends on it.
+- Mutant M69 of the bank's lending is waived: only a change of the lending while the axis keeps
+  running tells it apart, which the host refuses, but the bank's own ports allow it.
 
 - A hysteresis-reference job whose reference is written in the last ten cycles before its deadline
   is on time, but its compares can miss the carrier point at which a changeover starts, and the hold
@@ -188,10 +239,7 @@ Weaknesses found and left:
   the skip only. The specification's wording of a refill could be read to count a refill as well.
 - A job that a host reset crosses reads the reset values of the active set from a cycle that the
   specification leaves open, so the job scoreboard does not score it and checks only that the next
-  job of the axis is a restart. The top-level host reset tests do not run the job scoreboard, so only
-  `top_soak` (seed 1) crosses a job with a host reset.
-- A host reset in which the APB master abandons its transfer and starts a new window read is tested
-  in the host's unit testbench only; the top-level APB master holds its transfer across a reset.
+  job of the axis is a restart.
 - In the gate-level run the latency monitor, the job scoreboard, the cover points and the bound
   checkers observe the RTL that runs beside the netlist; the netlist is tied to it by comparing every
   output in every cycle.
@@ -201,10 +249,12 @@ Weaknesses found and left:
   array) is waived.
 - Synthesis margins move by tens of picoseconds from one run to the next as the tool trades slack for
   area. One run on a loaded machine missed the clock by 62.8 ps on the encoder index check, whose
-  fold was then rebuilt on prefix adders. The hold slack at the fast corner is small (see the layout
-  figures).
+  fold was then rebuilt on prefix adders, and with the resolver interface one run missed by 34.0 ps
+  on the modulator's scaling product, which was then split into nibble products. The first layout of
+  the larger block missed hold at the fast corner by 17.2 ps after a repair to zero margin; hold is
+  now repaired with a 30 ps margin, and the fast corner's hold slack is small again (+3.9 ps).
 - The two simulators draw different streams from `$urandom` for the same seed, so the tests that
-  use it print different figures on each (the outcomes agree). A few testbench reads of the encoder
-  model at the rising edge remain (`top_angle_stop`'s change cycle); their results agree on both
-  simulators today.
-- The scheduler's formal proofs took up to 750 seconds on a loaded machine; each has 1500 seconds.
+  use it print different figures on each (the outcomes agree).
+- The scheduler's formal proofs took up to 750 seconds on a loaded machine; each has 1500 seconds. With
+  the machine loaded by about eighty processes, `sched-safety` and `sched-pick` ran past that limit
+  and needed about 27 minutes each.
