@@ -4883,3 +4883,380 @@ proved by SymbiYosys (``make formal-rdc-service``) on the service and queue subm
 DEPTH x (L + 1) + L + 2 cycles for a queue of DEPTH and jobs of L + 1 steps (L = 30 and 156 cycles at
 the real size), with its own stamp, sign and settled flag, in arrival order, and a queue slot takes at
 most one entry.
+
+Sensorless observer
+===================
+
+A motor axis can run without a position sensor. Its angle then comes from the back EMF, which an
+observer in the datapath estimates from the measured currents and the applied voltage. The feature
+adds no unit and no pin. An observer segment joins the PI, deadbeat and hysteresis-reference programs
+of the datapath, the resolver unit tracks the estimated EMF in four observer slots beside its eight
+resolvers, and the angle unit turns the tracked EMF angle into the rotor angle and runs a start-up and
+handover mode machine. Observer slot s serves axis s. The scheduler, the CORDIC, the modulator and
+protection keep their timing.
+
+An axis is sensorless while AX_CTRL.SENSORLESS is set. RES_SOURCE and ANGLE_SRC are then ignored. The
+encoder tracking of the axis continues, but its flags do not reach the axis's position-sensor cause.
+
+Interfaces
+----------
+
+The units exchange these signals for the feature, in addition to those of the earlier sections.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - from, to
+     - meaning
+   * - ``cfg.sensorless[n]``
+     - host, scheduler, angle unit, power manager
+     - AX_CTRL.SENSORLESS of axis n
+   * - ``cfg.sl_cfg[n][w]``, ``cfg.sl_status[n][w]``
+     - host and angle unit
+     - the sensorless words of axis n (see Registers)
+   * - ``cfg.obs_cfg[s][w]``, ``cfg.obs_status[s][w]``
+     - host and ``sid_rdc``
+     - the words of observer slot s, laid out as the resolver words
+   * - ``cfg.evt_sl_mode[n]``, ``cfg.evt_sl_lost[n]``
+     - angle unit, host
+     - one-cycle pulses: a mode change, an entry into LOST
+   * - ``obs.valid``, ``obs.axis``
+     - datapath, ``sid_rdc``
+     - one-cycle pulse: an observer entry of axis ``obs.axis``
+   * - ``obs.e_alpha``, ``obs.e_beta``
+     - datapath, ``sid_rdc``
+     - the estimated EMF e_hat, signed 32 bits with 26 fraction bits, per unit
+   * - ``obs.age``
+     - datapath, ``sid_rdc``
+     - cycles from the window centre of the job's samples to the cycle of ``obs.valid``, saturating at
+       65535
+   * - ``res.update_obs``
+     - ``sid_rdc``, angle unit
+     - the update on ``res.update_valid`` is of observer slot ``res.update_res[1:0]``
+   * - ``res.obs_valid[s]``
+     - ``sid_rdc``, angle unit
+     - VALID of observer slot s
+   * - ``res.obs_run[s]``
+     - angle unit, ``sid_rdc``
+     - the slot runs; while it is low the slot is held restarted
+   * - ``angle.omega_obs[n]``
+     - angle unit, scheduler
+     - w_obs, the tracked speed of the observer slot of a sensorless axis, 0 for any other axis
+   * - ``job.observe``, ``job.reseed``, ``job.omega_obs``, ``job.age``, ``job.ontime_obs[k]``
+     - scheduler, datapath
+     - see Scheduler
+   * - ``sw.ontime_obs[n][k]``
+     - modulator, scheduler
+     - the observer on-times of phase k (see Modulator)
+
+The instance ``obs`` (``sid_obs_if``) joins the datapath and the resolver unit in ``sid_foc_top``.
+
+Model
+-----
+
+J is the quarter turn in the positive direction, J (x, y) = (-y, x). In the stationary frame the
+extended back EMF of a salient machine is a vector a quarter turn ahead of the d axis in the
+direction of rotation:
+
+  v = R i + Ld di/dt - w (Ld - Lq) J i + e,  e = E (-sin theta, cos theta),
+  E = w ((Ld - Lq) i_d + psi) - (Ld - Lq) di_q/dt
+
+with w the electrical speed. For Ld = Lq this is the ordinary back EMF w psi. The observer of an
+axis keeps three states in alpha and beta, each signed 32 bits with 26 fraction bits: the estimated
+current i_hat, the estimated EMF e_hat and the measured current of its previous job, i_prev.
+
+Observer segment
+----------------
+
+A control job of a sensorless axis (``job.observe`` set) runs the observer in its program, on the
+values the program already forms, with T = Ts, a = Ts / Ld (bank word 0), b = R Ts / Ld (bank word 6),
+c = (Ld - Lq) Ts / Ld (bank word 16) and the gains G1 and G2 (``PRM_OBS_G1`` and ``PRM_OBS_G2``) of
+the active set:
+
+1. Measured current. In the PI and deadbeat programs, i[k] is the job's Clarke current (i_alpha,
+   i_beta) less the filter-share correction of the deadbeat law turned back into alpha and beta with
+   the Park pair:
+
+     i[k] = (i_alpha, i_beta) - s Rot(theta_park) ((Ts / Ld) (U_d - P_d), (Ts / Lq) (U_q - P_q))
+
+   with s the filter share of ``PRM_VLIMIT`` and U and P as read by the job. The hysteresis-reference
+   program takes the Clarke current as it is, because no voltage step loads at the vertex under
+   hysteresis.
+2. Voltage of the interval between the window centres of samples k - 1 and k, from the observer
+   on-times t_j = ``job.ontime_obs[j]``: d_j = t_j / N (1 / N is bank word 13) and
+   v = V (c1 d_0 - c2 (d_1 + d_2), c3 (d_1 - d_2)), with V the guarded DC-link voltage of the job
+   and the Clarke constants of PI step 3.
+3. Turn of one interval: phi = w_obs T = (W Ts) omega_obs, with W Ts bank word 17 and omega_obs =
+   ``job.omega_obs`` / 2^40 turns per cycle.
+4. Prediction: i_pred = i_hat + a (v - e_hat) - b i_hat + (phi / Ts) c J i_prev, which is
+   i_hat + (T / Ld) (v - R i_hat + w_obs (Ld - Lq) J i_prev - e_hat).
+5. Correction, with the innovation d = i[k] - i_pred: i_hat = i_pred + G1 d and
+   e_hat = Rot(phi) e_hat - G2 d.
+6. Rot(phi) (x, y) = (x C - y S, x S + y C), with S = phi (1 - phi^2/6 (1 - phi^2/20 (1 - phi^2/42)))
+   and C = 1 - phi^2/2 (1 - phi^2/12 (1 - phi^2/30)), which are within 2^-16 of sin phi and cos phi for
+   \|phi\| up to 0.7 rad. phi is not limited. Beyond 0.7 rad the series loses accuracy.
+7. i_prev = i[k].
+8. The segment ends with an observer entry: ``obs.valid`` with the axis, e_hat and the age
+   ``job.age`` plus the cycles from issue to ``obs.valid``.
+
+A job with ``job.restart`` starts the observer afresh: i_hat and i_prev take i[k], e_hat is zero and
+no prediction is made, and the job still sends its entry. A job with ``job.reseed`` and without
+``job.restart`` keeps i_hat and i_prev, but first replaces e_hat by its magnitude along the angle in
+use turned a quarter turn by the sign of w_obs, \|e_hat\| sgn(w_obs) (-sin_park, cos_park) with
+sgn(0) = +1, because the states are more than one interval old. A job without ``job.observe`` neither
+reads nor writes the observer states and sends no entry. A hold job runs the observer like any job.
+A core reset clears the states of every axis.
+
+The voltage v covers exactly the interval between the two samples' window centres, and compares
+load at vertices, so no interval straddles a load. The observer's instructions fill idle issue slots,
+and the job timing and accuracy are given in the Control datapath section (Observer segment).
+
+Modulator
+---------
+
+Besides the on-time counts between sample events, which the hysteresis-reference program reads,
+each phase counts the cycles in which its switching state is high over every interval between two
+consecutive carrier points of the sample mode, from a carrier point's cycle up to the cycle before the
+next. These carrier points are the window centres of the samples in the synchronous modes.
+``sw.ontime_obs[n][k]`` changes at the end of each ``sample_event`` cycle to the counts of the interval
+that ends at that event's carrier point, and then holds until the next sample event, so the counts
+stay right for any event delay. A carrier point that gives no event gives no new counts. Counts
+saturate at 65535.
+
+The gate enable of an axis falls when ``angle.valid[n]`` falls, as at a loss of lock: the gates go
+all-off from the next cycle and stay all-off until the first compares computed since then have
+loaded. An axis waiting for its angle, whether on a resolver or sensorless, therefore never switches
+on stale compares.
+
+Scheduler
+---------
+
+The slot of an axis latches ``sw.ontime_obs[n]`` in the cycle in which it takes its samples. At issue
+of a control job:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+   * - ``observe``
+     - ``cfg.sensorless[n]`` in the pick cycle
+   * - ``reseed``
+     - the axis had a skipped event (for any reason, the angle-valid gate included) or a refilled
+       event since its last issued control job
+   * - ``omega_obs``
+     - ``angle.omega_obs[n]`` in the pick cycle
+   * - ``age``
+     - cycles from the window centre of the samples (the cycle of their sample event less the event
+       delay, bits [15:0] of CFG word CFG_PWM_FIRST + 1) to the issue cycle, saturating at 65535
+   * - ``ontime_obs``
+     - the counts latched with the samples
+
+A rising ``angle.valid[n]`` raises a restart request (see Integrator flags), because the gates were
+off while the angle was not valid.
+
+An event that the scheduler skips because ``angle.valid[n]`` is low is a gate skip. It is counted in
+SCHED_GATE_SKIPS (STATUS word 38, [15:0], saturating) and not in SCHED_SKIPPED, it neither adds to nor
+clears the run of events without an issued job, and it gives no ``evt_skipped`` pulse. The
+missed-deadline cause therefore does not trip an axis that waits for its angle, and a loss raises one
+cause, not two. This applies to resolver-source axes too.
+
+Observer slots
+--------------
+
+``sid_rdc`` serves twelve sources: resolvers 0 to 7 and observer slots 8 to 11. Its queue holds eight
+entries, at most one per source, and serves them in arrival order, lower source first within one
+cycle. At most four resolvers exist, so the queue cannot overflow. An observer entry is always an
+update. Its samples are C = e_alpha and S = e_beta, each floor(e / 2^7) saturated to 25 signed bits
+(units of 2^-19 per unit), and its stamp is its arrival cycle less ``obs.age``. The vectoring CORDIC
+gives the EMF angle psi_e and the magnitude, and the type-II loop tracks psi_e with the prediction by
+counted cycles and the first-update initialization of a resolver, using the slot's own words.
+
+An observer entry of slot s is dropped while ``res.obs_run[s]`` is low. An entry that arrives while an
+earlier entry of its slot waits in the queue, not yet in service, replaces that entry's samples and
+stamp in its place, and the replaced entry is not served.
+
+The checks of an observer slot are the magnitude window, TRACK, SPEED and ACQ of a resolver; RAIL, DC
+and CHANNEL do not apply. The EMF is proportional to speed, so a failing check of an observer slot
+only restarts its acquisition as for a resolver (VALID is cleared and the next update initializes the
+loop). It raises no fault level, no ``evt_res_fault`` and no RES_FAULT bit. Its bits show in
+RES_FLAGS [15:8] of the slot. ``res.obs_valid[s]`` is the slot's VALID. While ``res.obs_run[s]`` is low
+the slot is held restarted: VALID is 0, its queued or running entry is dropped and no update is given.
+
+Updates of slot s reach the angle unit on ``res.update_valid`` with ``res.update_obs`` set and
+``res.update_res`` = s, with angle, speed and age as for a resolver. ``res_busy`` stays high while a
+slot whose ``obs_run`` is low still holds VALID or an entry, until it has been cleared, so a park or a
+disable clears every slot although the resolver domain is then gated.
+
+Sensorless source in the angle unit
+-----------------------------------
+
+Each sensorless axis has a mode, which changes only in the cycle of a ``sample_event`` of the axis,
+the vertex of a sample, except for the changes to OFF and the restarts listed below. Every speed
+test compares magnitudes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - mode
+     - angle and speed in use
+     - leaves when
+   * - OFF
+     - none, the angle is not valid
+     - the axis is sensorless, enabled and the block not parked: FORCED, with alignment
+   * - FORCED
+     - the forced angle theta_f and speed omega_f
+     - the slot is valid and \|w_obs\| >= HANDOVER: OBSERVER. The start time-out expires: LOST
+   * - OBSERVER
+     - theta_obs plus the offset, and w_obs
+     - \|w_obs\| < LOW: FORCED, from the angle and speed in use. Else, the slot not valid: LOST
+   * - LOST
+     - none, the angle is not valid
+     - a re-arm: FORCED, with alignment
+
+Every mode goes to OFF when the axis is disabled, is no longer sensorless or the block parks. A
+re-arm (``cfg.rearm[n]``) of a sensorless axis that is enabled and not parked restarts it in FORCED
+with alignment from any mode.
+
+**FORCED.** On an entry with alignment theta_f takes ALIGN_ANGLE x 2^16, omega_f is 0, the start
+time-out count is cleared, and omega_f stays 0 for ALIGN_SAMPLES sample events. After that, at each
+sample event omega_f moves toward TARGET by at most ACCEL, and reaches TARGET when it is within ACCEL
+of it. TARGET is taken at each sample event, so it can be changed while running. On an entry from
+OBSERVER theta_f and omega_f take the angle and speed in use and there is no alignment. theta_f is
+kept as a 40-bit angle and advances by omega_f in every cycle. At each sample event in FORCED with
+\|omega_f\| >= HANDOVER the start time-out count advances, and when it reaches TIMEOUT (not 0) the axis
+enters LOST.
+
+**Handover.** At a sample event in FORCED at which the slot is valid and \|w_obs\| >= HANDOVER, the
+axis enters OBSERVER and the offset takes theta_f - theta_obs of that cycle, so the angle in use does
+not jump. In OBSERVER the offset moves toward zero by at most STEP at each sample event. A slot
+restart clears VALID, so a handover needs validity earned since the last restart. A rotor that
+already spins is caught when the axis is enabled with zero current references and TARGET 0.
+
+**Observer angle.** For an update of slot n in cycle u with angle theta', speed omega' and age a, the
+stamp is ts = u - a and the slot angle theta_s(t) = theta' + floor(omega' (t - ts) / 2^8), kept as a
+40-bit angle that advances by omega' in every cycle until the next update. The rotor angle is
+theta_obs = theta_s - 2^30 for omega' >= 0 and theta_s + 2^30 for omega' < 0 (a quarter turn).
+w_obs is omega' of the last update, and 0 after a slot restart. The vertex and output angles are
+formed from the angle and speed in use as for a resolver source.
+
+**Slot restarts.** ``res.obs_run[n]`` is low in OFF and LOST and for one cycle at every entry into
+FORCED with alignment, so every start from OFF, every re-arm and every exit from LOST restarts the
+slot.
+
+``angle.valid[n]`` of a sensorless axis is 1 in FORCED and OBSERVER and 0 in OFF and LOST.
+``angle.omega[n]`` is the speed in use, and ``angle.omega_obs[n]`` is w_obs.
+
+**Position-sensor fault.** ``fault.encoder[n]`` of a sensorless axis pulses for one cycle at every
+entry into LOST, whether by the start time-out or by a loss, and nothing else reaches it. Protection
+latches CAUSE_ENCODER with its enable and scope, so one loss raises exactly one cause. A re-arm clears
+the cause and restarts the axis in FORCED. In LOST the scheduler issues no job, and the gates are
+all-off whether or not the cause is enabled.
+
+**Events.** ``cfg.evt_sl_mode[n]`` pulses in the cycle after every change of the mode, and
+``cfg.evt_sl_lost[n]`` in the cycle after every entry into LOST. The host sets AX_IRQ_STATUS bits 6
+(SL_MODE) and 7 (SL_LOST) from them.
+
+Power
+-----
+
+``en_res`` is also high while any axis is sensorless and enabled and the block is not parked. In park
+a sensorless axis stops like every motor axis, so the park target is unchanged, and after park it
+restarts in FORCED with a restarted slot.
+
+Registers
+---------
+
+The sensorless block of axis n holds sixteen words at axis offset 0x040 + 4 w, configuration words 0
+to 7 and status words 8 to 15. The configuration words are RW, reset by the host to 0, and can be
+written at any time. The angle unit takes them at the next sample event.
+
+.. list-table:: sensorless configuration words
+   :header-rows: 1
+
+   * - word
+     - name
+     - fields
+   * - 0
+     - SL_ALIGN
+     - [15:0] ALIGN_ANGLE, 2^-16 turn; [31:16] ALIGN_SAMPLES
+   * - 1
+     - SL_TARGET
+     - [31:0] TARGET, forced target speed, signed, 2^-40 turn per cycle
+   * - 2
+     - SL_ACCEL
+     - [31:0] ACCEL, unsigned, change of omega_f per sample event
+   * - 3
+     - SL_HANDOVER
+     - [31:0] HANDOVER, unsigned handover speed
+   * - 4
+     - SL_LOW
+     - [31:0] LOW, unsigned low speed
+   * - 5
+     - SL_STEP
+     - [31:0] STEP, unsigned offset step per sample event, 2^-32 turn
+   * - 6
+     - SL_TIMEOUT
+     - [15:0] TIMEOUT, start time-out in sample events, 0 disables
+   * - 7
+     - \-
+     - reserved, reads zero, writes complete and are ignored
+
+A write to SL_HANDOVER or SL_LOW after which HANDOVER is not 0 and LOW >= HANDOVER is refused with
+PSLVERR and changes nothing.
+
+.. list-table:: sensorless status words (RO, core)
+   :header-rows: 1
+
+   * - word
+     - name
+     - fields
+   * - 8
+     - SL_STATE
+     - [1:0] MODE (0 OFF, 1 FORCED, 2 OBSERVER, 3 LOST), [2] ALIGNING, [3] SLOT_VALID, [5:4]
+       LOST_CAUSE of the last entry into LOST (1 start time-out, 2 loss, 0 none since the last start),
+       [31:16] start time-out count
+   * - 9
+     - SL_FORCED_ANGLE
+     - theta_f
+   * - 10
+     - SL_FORCED_SPEED
+     - omega_f, signed
+   * - 11
+     - SL_OBS_ANGLE
+     - theta_obs
+   * - 12
+     - SL_OBS_SPEED
+     - w_obs, signed
+   * - 13
+     - SL_OFFSET
+     - the handover offset, signed
+   * - 14
+     - SL_ANGLE
+     - the angle in use
+   * - 15
+     - SL_SPEED
+     - the speed in use, signed
+
+AX_CTRL bit 16 is SENSORLESS. A write to AX_CTRL is refused with PSLVERR and changes nothing when, in
+its setup cycle, ENABLE is 1 and the write changes SENSORLESS, or the resulting SENSORLESS is 1 with
+RES_SOURCE or LEND, or the resulting SENSORLESS is 1 while PRM_MODE.async_enable of the active set is
+1. A commit of a set with async_enable on a sensorless axis is refused as well. The observer needs one
+sample per interval, so a sensorless axis runs in a synchronous mode.
+
+Observer slot s has a block of sixteen words at 0xA00 + 0x40 s. Words 0 to 6 are the resolver
+block's words 0 to 6 (RES_DC has no effect), words 8 to 13 the resolver status words, and word 14 is
+OBS_EMF, [15:0] e_alpha and [31:16] e_beta of the last entry as Q1.15, saturated. Words 7 and 15 read
+zero. Offsets 0xB00 to 0xFFF are unmapped. G1 and G2 are PRM words 28 and 29 of the shadowed
+parameter set, coefficients. The derived coefficient words 16 and 17 read at axis offsets 0x0C0 and
+0x0C4.
+
+Resets
+------
+
+A core reset clears the observer states of every axis, every observer slot, the mode machine and the
+sensorless status words. A sensorless axis that is enabled enters FORCED with alignment in the first
+cycle after the reset. SENSORLESS, the sensorless words, the slot words, G1 and G2 are host registers
+and are kept. A host reset returns them to their reset values and disables every axis, so every mode
+goes to OFF.
