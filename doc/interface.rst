@@ -4997,8 +4997,9 @@ the active set:
    and C = 1 - phi^2/2 (1 - phi^2/12 (1 - phi^2/30)), which are within 2^-16 of sin phi and cos phi for
    \|phi\| up to 0.7 rad. phi is not limited. Beyond 0.7 rad the series loses accuracy.
 7. i_prev = i[k].
-8. The segment ends with an observer entry: ``obs.valid`` with the axis, e_hat and the age
-   ``job.age`` plus the cycles from issue to ``obs.valid``.
+8. The segment ends with an observer entry: ``obs.valid`` with the axis, the entry's EMF
+   e_out = e_hat - (phi / 2) J e_hat and the age ``job.age`` plus the cycles from issue to
+   ``obs.valid``.
 
 A job with ``job.restart`` starts the observer afresh: i_hat and i_prev take i[k], e_hat is zero and
 no prediction is made, and the job still sends its entry. A job with ``job.reseed`` and without
@@ -5007,6 +5008,12 @@ use turned a quarter turn by the sign of w_obs, \|e_hat\| sgn(w_obs) (-sin_park,
 sgn(0) = +1, because the states are more than one interval old. A job without ``job.observe`` neither
 reads nor writes the observer states and sends no entry. A hold job runs the observer like any job.
 A core reset clears the states of every axis.
+
+The prediction holds the EMF constant over an interval, so e_hat converges on the mean EMF of the
+interval, which is the EMF half an interval later than its start. After step 5, e_hat is thus the
+EMF of the interval that follows sample k, and it leads the EMF at the window centre by phi / 2. The
+entry turns it back by phi / 2 to first order, so that its stamp, the window centre, holds. The angle
+of e_out is within (phi / 2)^3 / 3 rad of the exact back turn (0.06 degree at phi = 0.3 rad).
 
 The voltage v covers exactly the interval between the two samples' window centres, and compares
 load at vertices, so no interval straddles a load. The observer's instructions fill idle issue slots,
