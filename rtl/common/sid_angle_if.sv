@@ -16,17 +16,21 @@ interface sid_angle_if;
   sid_trig_t res_cos;
 
   sid_omega_t omega[NUM_AXES];
+  sid_omega_t omega_obs[NUM_AXES];
   logic [NUM_AXES-1:0] valid;
 
   modport angle(
-      output req_valid, req_axis, req_pair, req_tag, req_angle, omega, valid,
+      output req_valid, req_axis, req_pair, req_tag, req_angle, omega, omega_obs, valid,
       input req_ready
   );
   modport cordic(
       input req_valid, req_axis, req_pair, req_tag, req_angle,
       output req_ready, res_valid, res_axis, res_pair, res_tag, res_sin, res_cos
   );
-  modport sched(input res_valid, res_axis, res_pair, res_tag, res_sin, res_cos, omega, valid);
+  modport sched(
+      input res_valid, res_axis, res_pair, res_tag, res_sin, res_cos, omega, omega_obs, valid
+  );
+  modport pwm(input valid);
   modport pm(input req_valid);
 
 endinterface

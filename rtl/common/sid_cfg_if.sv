@@ -35,6 +35,13 @@ interface sid_cfg_if;
   sid_word_t res_status[NUM_RES][RES_STATUS_WORDS];
   sid_word_t res_state;
 
+  // sensorless source, per-axis sensorless words, observer slot words
+  logic [NUM_AXES-1:0] sensorless;
+  sid_word_t sl_cfg[NUM_AXES][SL_CFG_WORDS];
+  sid_word_t sl_status[NUM_AXES][SL_STATUS_WORDS];
+  sid_word_t obs_cfg[NUM_OBS][RES_CFG_WORDS];
+  sid_word_t obs_status[NUM_OBS][RES_STATUS_WORDS];
+
   // commit and re-arm
   logic [NUM_AXES-1:0] commit_pending;
   logic [NUM_AXES-1:0] apply;
@@ -68,6 +75,8 @@ interface sid_cfg_if;
   logic evt_parked;
   logic [RES_FAULT_W-1:0] evt_res_fault[NUM_RES];
   logic [NUM_RES-1:0] evt_res_valid;
+  logic [NUM_AXES-1:0] evt_sl_mode;
+  logic [NUM_AXES-1:0] evt_sl_lost;
 
   modport host(
       output park_request, sdm_div, restart, cap_trigger_sw, cap_ctrl,
@@ -81,7 +90,9 @@ interface sid_cfg_if;
       input evt_parked,
       output lend, res_source, res_select, res_on, res_period_shadow, res_period, res_set_shadow,
       output res_set, res_ampl, res_commit_pending, res_cfg,
-      input res_apply, res_status, res_state, evt_res_fault, evt_res_valid
+      input res_apply, res_status, res_state, evt_res_fault, evt_res_valid,
+      output sensorless, sl_cfg, obs_cfg,
+      input sl_status, obs_status, evt_sl_mode, evt_sl_lost
   );
 
   modport sdm(
@@ -91,11 +102,12 @@ interface sid_cfg_if;
 
   modport angle(
       input axis_enable, angle_src, cfg, res_source, res_select, res_on,
-      output enc_status, evt_index
+      input sensorless, sl_cfg, rearm,
+      output enc_status, evt_index, sl_status, evt_sl_mode, evt_sl_lost
   );
 
   modport sched(
-      input axis_enable, ch_enable, ref_dq, prm, cfg, commit_pending, host_reset,
+      input axis_enable, ch_enable, ref_dq, prm, cfg, commit_pending, host_reset, sensorless,
       output apply, coef_active, coef_valid, sched_status, evt_overrun, evt_skipped
   );
 
@@ -120,7 +132,7 @@ interface sid_cfg_if;
   );
 
   modport pm(
-      input park_request, axis_enable, lend, ch_enable, res_on,
+      input park_request, axis_enable, lend, ch_enable, res_on, sensorless,
       output pm_count, glb_status, evt_parked
   );
 
@@ -131,8 +143,8 @@ interface sid_cfg_if;
 
   modport rdc(
       input res_on, res_period_shadow, res_period, res_set_shadow, res_set, res_ampl,
-      input res_commit_pending, res_cfg,
-      output res_apply, res_status, res_state, evt_res_fault, evt_res_valid
+      input res_commit_pending, res_cfg, obs_cfg,
+      output res_apply, res_status, res_state, evt_res_fault, evt_res_valid, obs_status
   );
 
 endinterface

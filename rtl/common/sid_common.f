@@ -13,6 +13,7 @@ rtl/common/sid_fault_if.sv
 rtl/common/sid_record_if.sv
 rtl/common/sid_cap_bus_if.sv
 rtl/common/sid_res_if.sv
+rtl/common/sid_obs_if.sv
 rtl/common/sid_pm_if.sv
 rtl/common/sid_sync.sv
 rtl/common/sid_clock_gate.sv

@@ -20,17 +20,24 @@ interface sid_job_if;
   sid_q15_t id_ref;
   sid_q15_t iq_ref;
 
+  // observer of a sensorless axis
+  logic observe;
+  logic reseed;
+  sid_omega_t omega_obs;
+  logic [OBS_AGE_W-1:0] age;
+  sid_period_t ontime_obs[NUM_LEGS];
+
   logic busy;
   logic done;
 
   modport sched(
       output issue, kind, axis, law, init, hold, restart, coef_bank, chunk, prep_active, sample, sin_park, cos_park, sin_out, cos_out,
-      output omega, id_ref, iq_ref,
+      output omega, id_ref, iq_ref, observe, reseed, omega_obs, age, ontime_obs,
       input busy, done
   );
   modport dp(
       input issue, kind, axis, law, init, hold, restart, coef_bank, chunk, prep_active, sample, sin_park, cos_park, sin_out, cos_out,
-      input omega, id_ref, iq_ref,
+      input omega, id_ref, iq_ref, observe, reseed, omega_obs, age, ontime_obs,
       output busy, done
   );
 

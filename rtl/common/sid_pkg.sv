@@ -192,7 +192,9 @@ package sid_pkg;
   localparam int STATUS_WORDS = 64;
 
   // derived coefficients and preparation
-  localparam int COEF_WORDS = 16;
+  localparam int COEF_WORDS = 18;
+  localparam int COEF_OBS_SALIENCY = 16;
+  localparam int COEF_OBS_WTS = 17;
   localparam logic [9:0] AX_COEF_BASE = 10'h080;
   localparam int PREP_CHUNK_W = 4;
   localparam int PREP_CHUNKS = 8;
@@ -267,6 +269,54 @@ package sid_pkg;
   localparam int RES_FAULT_CHANNEL = 7;
   localparam int RES_FAULT_W = 8;
 
+  // sensorless observer: observer slot s of the resolver unit serves axis s; the
+  // resolver unit's sources are the resolvers 0..7 and the observer slots 8..11
+  localparam int NUM_OBS = NUM_AXES;
+  localparam int NUM_SRC = NUM_RES + NUM_OBS;
+  localparam int RDC_SRC_W = $clog2(NUM_SRC);
+  localparam int RDC_QUEUE_DEPTH = 8;
+  localparam int OBS_AGE_W = 16;
+  localparam logic [PADDR_W-1:0] REG_OBS_BASE = 14'h0A00;
+
+  typedef enum logic [1:0] {
+    SL_OFF = 2'd0,
+    SL_FORCED = 2'd1,
+    SL_OBSERVER = 2'd2,
+    SL_LOST = 2'd3
+  } sid_sl_mode_e;
+
+  // reason of an entry into LOST, SL_STATE.LOST_CAUSE
+  localparam logic [1:0] SL_LOST_TIMEOUT = 2'd1;
+  localparam logic [1:0] SL_LOST_LOSS = 2'd2;
+
+  // per-axis sensorless block, words 0..7 configuration, 8..15 status
+  localparam logic [9:0] AX_SL_BASE = 10'h040;
+  localparam int SL_CFG_WORDS = 8;
+  localparam int SL_STATUS_WORDS = 8;
+  localparam int SL_CFG_ALIGN = 0;
+  localparam int SL_CFG_TARGET = 1;
+  localparam int SL_CFG_ACCEL = 2;
+  localparam int SL_CFG_HANDOVER = 3;
+  localparam int SL_CFG_LOW = 4;
+  localparam int SL_CFG_STEP = 5;
+  localparam int SL_CFG_TIMEOUT = 6;
+  localparam int SL_ALIGN_SAMPLES_LSB = 16;
+  localparam int SL_ST_STATE = 0;
+  localparam int SL_ST_FORCED_ANGLE = 1;
+  localparam int SL_ST_FORCED_SPEED = 2;
+  localparam int SL_ST_OBS_ANGLE = 3;
+  localparam int SL_ST_OBS_SPEED = 4;
+  localparam int SL_ST_OFFSET = 5;
+  localparam int SL_ST_ANGLE = 6;
+  localparam int SL_ST_SPEED = 7;
+
+  // SL_STATE fields
+  localparam int SL_STATE_MODE_LSB = 0;
+  localparam int SL_STATE_ALIGNING = 2;
+  localparam int SL_STATE_SLOT_VALID = 3;
+  localparam int SL_STATE_LOST_CAUSE_LSB = 4;
+  localparam int SL_STATE_TIMEOUT_COUNT_LSB = 16;
+
   // sample-event tag of sine and cosine requests
   localparam int EVENT_TAG_W = 2;
 
@@ -294,6 +344,7 @@ package sid_pkg;
   localparam int AX_CTRL_RES_SOURCE = 12;
   localparam int AX_CTRL_LENDER_LSB = 13;
   localparam int AX_CTRL_PAIR = 15;
+  localparam int AX_CTRL_SENSORLESS = 16;
 
   // AX_CMD fields
   localparam int AX_CMD_COMMIT = 0;
@@ -306,7 +357,9 @@ package sid_pkg;
   localparam int AX_IRQ_INDEX = 3;
   localparam int AX_IRQ_APPLIED = 4;
   localparam int AX_IRQ_SKIPPED = 5;
-  localparam int AX_IRQ_W = 6;
+  localparam int AX_IRQ_SL_MODE = 6;
+  localparam int AX_IRQ_SL_LOST = 7;
+  localparam int AX_IRQ_W = 8;
 
   // direct configuration words, index into the axis CFG block; each unit
   // owns a range and defines the fields of its own words
@@ -346,6 +399,8 @@ package sid_pkg;
   localparam int PRM_HYST_BAND = 25;
   localparam int PRM_HYST_DWELL = 26;
   localparam int PRM_HYST_RATE = 27;
+  localparam int PRM_OBS_G1 = 28;
+  localparam int PRM_OBS_G2 = 29;
 
   // status words, index into the axis STATUS block; each unit owns a range
   localparam int ST_SDM_FIRST = 0;
@@ -424,7 +479,7 @@ package sid_pkg;
       PRM_GAIN0, PRM_GAIN0 + 1, PRM_GAIN0 + 2, PRM_GAIN0 + 3: return 32'h3F03_FFFF;
       PRM_KP_D, PRM_KI_D, PRM_KP_Q, PRM_KI_Q, PRM_KB: return 32'h3F03_FFFF;
       PRM_R, PRM_LD, PRM_LQ, PRM_PSI, PRM_TS, PRM_WSCALE: return 32'h3F03_FFFF;
-      PRM_HYST_SCALE: return 32'h3F03_FFFF;
+      PRM_HYST_SCALE, PRM_OBS_G1, PRM_OBS_G2: return 32'h3F03_FFFF;
       PRM_HYST_BAND: return 32'hFFFF_FFFF;
       PRM_HYST_DWELL: return 32'h0000_FFFF;
       PRM_HYST_RATE: return 32'h00FF_FFFF;
@@ -440,6 +495,15 @@ package sid_pkg;
       RES_CFG_TRACK: return 32'h00FF_FFFF;
       RES_CFG_ACQ: return 32'h0000_FFFF;
       RES_CFG_SPEED: return 32'hFFFF_FFFF;
+      default: return 32'h0000_0000;
+    endcase
+  endfunction
+
+  function automatic sid_word_t sl_cfg_mask(input int word);
+    unique case (word)
+      SL_CFG_ALIGN, SL_CFG_TARGET, SL_CFG_ACCEL: return 32'hFFFF_FFFF;
+      SL_CFG_HANDOVER, SL_CFG_LOW, SL_CFG_STEP: return 32'hFFFF_FFFF;
+      SL_CFG_TIMEOUT: return 32'h0000_FFFF;
       default: return 32'h0000_0000;
     endcase
   endfunction

@@ -23,17 +23,26 @@ interface sid_res_if;
   logic [NUM_RES-1:0] angle_valid;
   logic [NUM_RES-1:0] fault;
 
+  // observer slots: update_obs marks an update of observer slot update_res[AXIS_W-1:0];
+  // the angle unit holds a slot restarted while its obs_run is low
+  logic update_obs;
+  logic [NUM_OBS-1:0] obs_valid;
+  logic [NUM_OBS-1:0] obs_run;
+
   modport bank(
       input mark,
       output tick, div, valid, data_sin, data_cos, settled, rail, channel_fault
   );
   modport rdc(
       input tick, div, valid, data_sin, data_cos, settled, rail, channel_fault,
+      input obs_run,
       output mark, update_valid, update_res, update_angle, update_speed, update_age, angle_valid,
-      output fault
+      output fault, update_obs, obs_valid
   );
   modport angle(
-      input update_valid, update_res, update_angle, update_speed, update_age, angle_valid, fault
+      input update_valid, update_res, update_angle, update_speed, update_age, angle_valid, fault,
+      input update_obs, obs_valid,
+      output obs_run
   );
 
 endinterface

@@ -57,6 +57,7 @@ module sid_foc_top
   sid_pm_if pm ();
   sid_cap_bus_if cap_bus ();
   sid_res_if res ();
+  sid_obs_if obs ();
 
   logic clk_dp;
   logic clk_cordic;
@@ -126,7 +127,8 @@ module sid_foc_top
       .res_exc_en_o(res_exc_en_o),
       .cfg(cfg),
       .pm(pm),
-      .res(res)
+      .res(res),
+      .obs(obs)
   );
 
   // angle and speed
@@ -141,7 +143,8 @@ module sid_foc_top
       .events(events),
       .angle(angle),
       .fault(fault),
-      .res(res)
+      .res(res),
+      .pm(pm)
   );
 
   sid_cordic u_cordic (
@@ -163,7 +166,8 @@ module sid_foc_top
       .job(job),
       .vref(vref),
       .trip(trip),
-      .fault(fault)
+      .fault(fault),
+      .sw(sw)
   );
 
   sid_dp u_dp (
@@ -174,7 +178,8 @@ module sid_foc_top
       .job(job),
       .vref(vref),
       .sw(sw),
-      .rec(rec)
+      .rec(rec),
+      .obs(obs)
   );
 
   // modulators
@@ -192,7 +197,8 @@ module sid_foc_top
         .sw(sw),
         .trip(trip),
         .gate(gate),
-        .pm(pm)
+        .pm(pm),
+        .angle(angle)
     );
   end
 
