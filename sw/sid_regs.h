@@ -123,6 +123,30 @@
 #define SID_RES_FAULT_ACQ      (1u << 6)
 #define SID_RES_FAULT_CHANNEL  (1u << 7)
 
+/* observer slots: slot s serves axis s, words as in a resolver block */
+#define SID_NUM_OBS            4u
+#define SID_OBS_BASE           0x0A00u
+#define SID_OBS_STRIDE         0x0040u
+#define SID_OBS(s)             (SID_OBS_BASE + SID_OBS_STRIDE * (uint32_t)(s))
+
+#define SID_OBS_KP(s)          (SID_OBS(s) + 0x00u)
+#define SID_OBS_KI(s)          (SID_OBS(s) + 0x04u)
+#define SID_OBS_MAG(s)         (SID_OBS(s) + 0x08u)
+#define SID_OBS_TRACK(s)       (SID_OBS(s) + 0x10u)
+#define SID_OBS_ACQ(s)         (SID_OBS(s) + 0x14u)
+#define SID_OBS_SPEED_MAX(s)   (SID_OBS(s) + 0x18u)
+#define SID_OBS_ANGLE(s)       (SID_OBS(s) + 0x20u)
+#define SID_OBS_SPEED(s)       (SID_OBS(s) + 0x24u)
+#define SID_OBS_PSI(s)         (SID_OBS(s) + 0x28u)
+#define SID_OBS_MAG_ST(s)      (SID_OBS(s) + 0x2Cu)
+#define SID_OBS_ERROR(s)       (SID_OBS(s) + 0x30u)
+#define SID_OBS_FLAGS(s)       (SID_OBS(s) + 0x34u)
+#define SID_OBS_EMF(s)         (SID_OBS(s) + 0x38u)
+
+#define SID_OBS_EMF_ALPHA_MASK 0xFFFFu
+#define SID_OBS_EMF_BETA_SHIFT 16u
+#define SID_OBS_EMF_BETA_MASK  (0xFFFFu << 16)
+
 /* capture control and status */
 #define SID_CAP_CTRL_ARM       (1u << 0)
 #define SID_CAP_CTRL_FAULT_TRIGGER (1u << 1)
@@ -162,11 +186,14 @@
 #define SID_AX_PRM_ACTIVE(n, w) (SID_AXIS(n) + 0x280u + 4u * (uint32_t)(w))
 #define SID_AX_STATUS(n, w)    (SID_AXIS(n) + 0x300u + 4u * (uint32_t)(w))
 #define SID_AX_COEF(n, w)      (SID_AXIS(n) + 0x080u + 4u * (uint32_t)(w))
+#define SID_AX_SL(n, w)        (SID_AXIS(n) + 0x040u + 4u * (uint32_t)(w))
 
 #define SID_CFG_WORDS          64u
 #define SID_PRM_WORDS          32u
 #define SID_STATUS_WORDS       64u
-#define SID_COEF_WORDS         16u
+#define SID_COEF_WORDS         18u
+#define SID_COEF_OBS_SALIENCY  16u
+#define SID_COEF_OBS_WTS       17u
 
 #define SID_AX_CTRL_ENABLE     (1u << 0)
 #define SID_AX_CTRL_CH_EN_SHIFT 4u
@@ -180,6 +207,7 @@
 #define SID_AX_CTRL_LENDER_MASK (0x3u << 13)
 #define SID_AX_CTRL_PAIR       (1u << 15)
 #define SID_AX_CTRL_RESOLVER(r) ((((uint32_t)(r) >> 1) << 13) | (((uint32_t)(r) & 1u) << 15))
+#define SID_AX_CTRL_SENSORLESS (1u << 16)
 
 #define SID_AX_CMD_COMMIT      (1u << 0)
 #define SID_AX_CMD_REARM       (1u << 1)
@@ -191,8 +219,48 @@
 #define SID_AX_IRQ_INDEX       (1u << 3)
 #define SID_AX_IRQ_APPLIED     (1u << 4)
 #define SID_AX_IRQ_SKIPPED     (1u << 5)
+#define SID_AX_IRQ_SL_MODE     (1u << 6)
+#define SID_AX_IRQ_SL_LOST     (1u << 7)
 
 #define SID_AX_REF_VALUE(id, iq) (((uint32_t)(uint16_t)(iq) << 16) | (uint32_t)(uint16_t)(id))
+
+/* sensorless block of an axis: configuration words 0 to 6, status words 8 to 15 */
+#define SID_AX_SL_ALIGN(n)     SID_AX_SL(n, 0u)
+#define SID_AX_SL_TARGET(n)    SID_AX_SL(n, 1u)
+#define SID_AX_SL_ACCEL(n)     SID_AX_SL(n, 2u)
+#define SID_AX_SL_HANDOVER(n)  SID_AX_SL(n, 3u)
+#define SID_AX_SL_LOW(n)       SID_AX_SL(n, 4u)
+#define SID_AX_SL_STEP(n)      SID_AX_SL(n, 5u)
+#define SID_AX_SL_TIMEOUT(n)   SID_AX_SL(n, 6u)
+#define SID_AX_SL_STATE(n)     SID_AX_SL(n, 8u)
+#define SID_AX_SL_FORCED_ANGLE(n) SID_AX_SL(n, 9u)
+#define SID_AX_SL_FORCED_SPEED(n) SID_AX_SL(n, 10u)
+#define SID_AX_SL_OBS_ANGLE(n) SID_AX_SL(n, 11u)
+#define SID_AX_SL_OBS_SPEED(n) SID_AX_SL(n, 12u)
+#define SID_AX_SL_OFFSET(n)    SID_AX_SL(n, 13u)
+#define SID_AX_SL_ANGLE(n)     SID_AX_SL(n, 14u)
+#define SID_AX_SL_SPEED(n)     SID_AX_SL(n, 15u)
+
+#define SID_SL_ALIGN_ANGLE_MASK 0xFFFFu
+#define SID_SL_ALIGN_SAMPLES_SHIFT 16u
+#define SID_SL_ALIGN_SAMPLES_MASK (0xFFFFu << 16)
+#define SID_SL_ALIGN_VALUE(angle, samples) \
+    (((uint32_t)(uint16_t)(samples) << 16) | (uint32_t)(uint16_t)(angle))
+#define SID_SL_TIMEOUT_MASK    0xFFFFu
+
+#define SID_SL_STATE_MODE_MASK 0x3u
+#define SID_SL_MODE_OFF        0u
+#define SID_SL_MODE_FORCED     1u
+#define SID_SL_MODE_OBSERVER   2u
+#define SID_SL_MODE_LOST       3u
+#define SID_SL_STATE_ALIGNING  (1u << 2)
+#define SID_SL_STATE_SLOT_VALID (1u << 3)
+#define SID_SL_STATE_LOST_CAUSE_SHIFT 4u
+#define SID_SL_STATE_LOST_CAUSE_MASK (0x3u << 4)
+#define SID_SL_LOST_TIMEOUT    1u
+#define SID_SL_LOST_LOSS       2u
+#define SID_SL_STATE_TIMEOUT_COUNT_SHIFT 16u
+#define SID_SL_STATE_TIMEOUT_COUNT_MASK (0xFFFFu << 16)
 
 /* parameter words */
 #define SID_PRM_MODE           0u
@@ -213,9 +281,12 @@
 #define SID_PRM_TS             21u
 #define SID_PRM_WSCALE         22u
 #define SID_PRM_VDC_MIN        23u
+#define SID_PRM_HYST_SCALE     24u
 #define SID_PRM_HYST_BAND      25u
 #define SID_PRM_HYST_DWELL     26u
 #define SID_PRM_HYST_RATE      27u
+#define SID_PRM_OBS_G1         28u
+#define SID_PRM_OBS_G2         29u
 
 #define SID_PRM_MODE_LAW_SHIFT 0u
 #define SID_PRM_MODE_SAMPLE_SHIFT 2u
@@ -254,6 +325,7 @@
 #define SID_ST_PWM_FIRST       40u
 #define SID_ST_DP_FIRST        48u
 #define SID_ST_HYST_FIRST      56u
+#define SID_ST_SCHED_GATE_SKIPS 38u
 
 /* trip causes */
 #define SID_CAUSE_CMP_HIGH(c)  (1u << (0u + (uint32_t)(c)))

@@ -23,6 +23,8 @@ module sid_host
 );
 
   localparam logic [DIV_W-1:0] SDM_DIV_RESET = DIV_W'(20);
+  // coefficient words take axis offsets 0x080 to 0x0FF
+  localparam int COEF_SLOTS = 32;
 
   typedef enum logic [1:0] {
     REGION_GLOBAL = 2'd0,
@@ -53,6 +55,7 @@ module sid_host
   logic is_shadow;
   logic is_window;
   logic coef_word;
+  logic sl_word;
   logic write_en;
 
   // transfer taken in its decision cycle
@@ -96,10 +99,16 @@ module sid_host
   sid_word_t res_read_value;
   logic res_fault_event;
   logic res_valid_event;
+  logic obs_mapped;
+  logic obs_read_only;
+  logic obs_needs_core;
+  sid_word_t obs_read_value;
 
-  // lending rules of AX_CTRL writes
+  // refusals of axis writes
   logic ctrl_write;
   logic ctrl_refused;
+  logic sl_write;
+  logic ax_commit_write;
 
   // per-axis register views
   sid_word_t ax_ctrl[NUM_AXES];
@@ -111,6 +120,11 @@ module sid_host
   sid_word_t ax_shadow[NUM_AXES][PRM_WORDS];
   sid_word_t ax_active[NUM_AXES][PRM_WORDS];
   sid_word_t ax_status[NUM_AXES][STATUS_WORDS];
+  sid_word_t ax_sl_cfg[NUM_AXES][SL_CFG_WORDS];
+  sid_word_t ax_coef[NUM_AXES][COEF_SLOTS];
+  logic [NUM_AXES-1:0] ax_sl_refused;
+  logic [NUM_AXES-1:0] ax_commit_refused;
+  logic [NUM_AXES-1:0] ax_async;
   logic [NUM_AXES-1:0] ax_pending;
   logic [NUM_AXES-1:0] ax_irq;
 
@@ -123,7 +137,8 @@ module sid_host
   assign block = block_e'(axis_offset[9:8]);
   assign word = axis_offset[7:2];
   assign prm_active = axis_offset[7];
-  assign coef_word = axis_offset[7:6] == 2'b10;
+  assign coef_word = axis_offset[7];
+  assign sl_word = axis_offset[7:6] == 2'b01;
 
   always_comb begin
     mapped = 1'b0;
@@ -159,9 +174,9 @@ module sid_host
             needs_core = 1'b1;
           end
           default: begin
-            mapped = res_mapped;
-            read_only = res_read_only;
-            needs_core = res_needs_core;
+            mapped = res_mapped || obs_mapped;
+            read_only = res_read_only || obs_read_only;
+            needs_core = res_needs_core || obs_needs_core;
           end
         endcase
       end
@@ -169,9 +184,13 @@ module sid_host
         unique case (block)
           BLOCK_CONTROL: begin
             if (coef_word) begin
-              mapped = 32'(axis_offset[5:2]) < COEF_WORDS;
+              mapped = 32'(axis_offset[6:2]) < COEF_WORDS;
               read_only = 1'b1;
               needs_core = 1'b1;
+            end else if (sl_word) begin
+              mapped = 1'b1;
+              read_only = axis_offset[5];
+              needs_core = axis_offset[5];
             end else begin
               mapped = axis_offset[7:0] <= 8'h10;
               needs_core = axis_offset[7:0] == 8'h04;
@@ -215,11 +234,16 @@ module sid_host
   assign take = psel_i && presetn_i && (!penable_i || !held_q);
   assign ctrl_write = pwrite_i && region == REGION_AXIS && block == BLOCK_CONTROL
                     && axis_offset[7:0] == 8'h00;
+  assign sl_write = pwrite_i && region == REGION_AXIS && block == BLOCK_CONTROL && sl_word;
+  assign ax_commit_write = pwrite_i && region == REGION_AXIS && block == BLOCK_CONTROL
+                      && axis_offset[7:0] == 8'h04 && pstrb_i[0] && pwdata_i[AX_CMD_COMMIT];
   assign take_error = !mapped
                     || (pwrite_i && read_only)
                     || (pwrite_i && is_shadow && ax_pending[axis])
                     || (pwrite_i && region == REGION_GLOBAL && res_write_refused)
                     || (ctrl_write && ctrl_refused)
+                    || (sl_write && ax_sl_refused[axis])
+                    || (ax_commit_write && ax_commit_refused[axis])
                     || (needs_core && !rst_ni);
   assign write_en = take && pwrite_i && !take_error;
   assign window_start = take && !pwrite_i && is_window && !take_error;
@@ -401,12 +425,28 @@ module sid_host
       .cfg(cfg)
   );
 
-  // lending and resolver source, checked against the control words of every axis
+  // observer slots
+  sid_host_obs u_obs (
+      .clk_i(clk_i),
+      .presetn_i(presetn_i),
+      .offset_i(paddr_i[11:0]),
+      .mapped_o(obs_mapped),
+      .read_only_o(obs_read_only),
+      .needs_core_o(obs_needs_core),
+      .read_value_o(obs_read_value),
+      .write_i(write_en && region == REGION_GLOBAL),
+      .wdata_i(pwdata_i),
+      .wstrb_i(pstrb_i),
+      .cfg(cfg)
+  );
+
+  // lending, resolver and sensorless source, checked against the control words of every axis
   sid_host_lend u_lend (
       .ctrl_i(ax_ctrl),
       .axis_i(axis),
       .wdata_i(pwdata_i),
       .wstrb_i(pstrb_i),
+      .async_i(ax_async),
       .refuse_o(ctrl_refused)
   );
 
@@ -429,6 +469,7 @@ module sid_host
         .wr_irq_enable_i(axis_write && block == BLOCK_CONTROL && axis_offset[7:0] == 8'h10),
         .wr_cfg_i(axis_write && block == BLOCK_CFG),
         .wr_prm_i(axis_write && block == BLOCK_PRM && !prm_active),
+        .wr_sl_i(axis_write && block == BLOCK_CONTROL && sl_word),
         .word_i(word),
         .wdata_i(pwdata_i),
         .wstrb_i(pstrb_i),
@@ -440,10 +481,23 @@ module sid_host
         .cfg_word_o(ax_cfg[axis_index]),
         .shadow_word_o(ax_shadow[axis_index]),
         .active_word_o(ax_active[axis_index]),
+        .sl_word_o(ax_sl_cfg[axis_index]),
         .commit_pending_o(ax_pending[axis_index]),
         .irq_o(ax_irq[axis_index]),
+        .sl_refuse_o(ax_sl_refused[axis_index]),
+        .commit_refuse_o(ax_commit_refused[axis_index]),
+        .async_o(ax_async[axis_index]),
         .cfg(cfg)
     );
+
+    // coefficient words
+    for (genvar coef_index = 0; coef_index < COEF_SLOTS; coef_index++) begin : g_coef
+      if (coef_index < COEF_WORDS) begin : g_used
+        assign ax_coef[axis_index][coef_index] = cfg.dp_coef[axis_index][coef_index];
+      end else begin : g_unused
+        assign ax_coef[axis_index][coef_index] = '0;
+      end
+    end
 
     // status words of the units
     for (genvar status_word = 0; status_word < STATUS_WORDS; status_word++) begin : g_status
@@ -489,7 +543,7 @@ module sid_host
           12'b0000_01??_??00: begin
             read_value = 32'(paddr_i[5:2]) < PM_COUNT_WORDS ? cfg.pm_count[paddr_i[5:2]] : '0;
           end
-          default: read_value = res_read_value;
+          default: read_value = res_read_value | obs_read_value;
         endcase
       end
       REGION_AXIS: begin
@@ -501,7 +555,14 @@ module sid_host
               8'h08:   read_value = ax_ref[axis];
               8'h0C:   read_value = ax_irq_status[axis];
               8'h10:   read_value = ax_irq_enable[axis];
-              default: read_value = coef_word ? cfg.dp_coef[axis][axis_offset[5:2]] : '0;
+              default: begin
+                if (coef_word) begin
+                  read_value = ax_coef[axis][axis_offset[6:2]];
+                end else if (sl_word) begin
+                  read_value = axis_offset[5] ? cfg.sl_status[axis][axis_offset[4:2]]
+                                              : ax_sl_cfg[axis][axis_offset[4:2]];
+                end
+              end
             endcase
           end
           BLOCK_CFG: read_value = ax_cfg[axis][word];

@@ -15,6 +15,7 @@ module sid_host_axis
     input logic wr_irq_enable_i,
     input logic wr_cfg_i,
     input logic wr_prm_i,
+    input logic wr_sl_i,
     input logic [5:0] word_i,
     input sid_word_t wdata_i,
     input logic [3:0] wstrb_i,
@@ -28,18 +29,26 @@ module sid_host_axis
     output sid_word_t cfg_word_o[CFG_WORDS],
     output sid_word_t shadow_word_o[PRM_WORDS],
     output sid_word_t active_word_o[PRM_WORDS],
+    output sid_word_t sl_word_o[SL_CFG_WORDS],
     output logic commit_pending_o,
     output logic irq_o,
+
+    // refusals, for a write of the addressed word in the setup cycle
+    output logic sl_refuse_o,
+    output logic commit_refuse_o,
+    output logic async_o,
 
     sid_cfg_if.host cfg
 );
 
-  localparam int CTRL_BITS = AX_CTRL_PAIR + 1;
+  localparam int CTRL_BITS = AX_CTRL_SENSORLESS + 1;
   localparam sid_word_t CTRL_MASK = sid_word_t'((1 << AX_CTRL_ENABLE) | (((1 << CH_PER_AXIS) - 1) << AX_CTRL_CH_EN_LSB) |
                                                 (1 << AX_CTRL_SAFE) | (1 << AX_CTRL_ANGLE_SRC) |
                                                 (1 << AX_CTRL_CAPTURE) | (1 << AX_CTRL_LEND) |
                                                 (1 << AX_CTRL_RES_SOURCE) |
-                                                (3 << AX_CTRL_LENDER_LSB) | (1 << AX_CTRL_PAIR));
+                                                (3 << AX_CTRL_LENDER_LSB) | (1 << AX_CTRL_PAIR) |
+                                                (1 << AX_CTRL_SENSORLESS));
+  localparam int SL_WORD_W = $clog2(SL_CFG_WORDS + SL_STATUS_WORDS);
 
   logic [CTRL_BITS-1:0] ctrl_q;
   sid_word_t ref_q;
@@ -48,6 +57,13 @@ module sid_host_axis
   sid_word_t cfg_q[CFG_WORDS];
   sid_word_t shadow_q[PRM_WORDS];
   sid_word_t active_q[PRM_WORDS];
+  sid_word_t sl_q[SL_CFG_WORDS-1];
+  sid_word_t handover_next;
+  sid_word_t low_next;
+  /* verilator lint_off UNUSEDSIGNAL */
+  sid_prm_mode_t shadow_mode;
+  sid_prm_mode_t active_mode;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic pending_q;
   logic apply_q;
   logic rearm_q;
@@ -111,6 +127,42 @@ module sid_host_axis
     end
   end
 
+  // sensorless words, word 7 reserved
+  always_ff @(posedge clk_i) begin
+    if (!presetn_i) begin
+      for (int word = 0; word < SL_CFG_WORDS - 1; word++) begin
+        sl_q[word] <= '0;
+      end
+    end else if (wr_sl_i) begin
+      for (int word = 0; word < SL_CFG_WORDS - 1; word++) begin
+        if (word_i[SL_WORD_W-1:0] == SL_WORD_W'(word)) begin
+          sl_q[word] <= merge(sl_q[word], wdata_i, wstrb_i, sl_cfg_mask(word));
+        end
+      end
+    end
+  end
+
+  // a nonzero HANDOVER stays above LOW, checked on the words the write would leave
+  always_comb begin
+    handover_next = sl_q[SL_CFG_HANDOVER];
+    low_next = sl_q[SL_CFG_LOW];
+    if (word_i[SL_WORD_W-1:0] == SL_WORD_W'(SL_CFG_HANDOVER)) begin
+      handover_next = merge(handover_next, wdata_i, wstrb_i, sl_cfg_mask(SL_CFG_HANDOVER));
+    end
+    if (word_i[SL_WORD_W-1:0] == SL_WORD_W'(SL_CFG_LOW)) begin
+      low_next = merge(low_next, wdata_i, wstrb_i, sl_cfg_mask(SL_CFG_LOW));
+    end
+  end
+
+  assign sl_refuse_o = handover_next != '0 && low_next >= handover_next;
+
+  // The observer needs synchronous sampling. A pending commit counts with its shadow set, which
+  // cannot change while it waits, so that no apply brings async sampling to a sensorless axis.
+  assign shadow_mode = sid_prm_mode_t'(shadow_q[PRM_MODE]);
+  assign active_mode = sid_prm_mode_t'(active_q[PRM_MODE]);
+  assign commit_refuse_o = ctrl_q[AX_CTRL_SENSORLESS] && shadow_mode.async_enable;
+  assign async_o = active_mode.async_enable || (pending_q && shadow_mode.async_enable);
+
   // commit and apply
   always_ff @(posedge clk_i) begin
     if (!presetn_i || !rst_ni) begin
@@ -156,6 +208,8 @@ module sid_host_axis
     irq_events[AX_IRQ_INDEX] = cfg.evt_index[AXIS];
     irq_events[AX_IRQ_APPLIED] = apply_q;
     irq_events[AX_IRQ_SKIPPED] = cfg.evt_skipped[AXIS];
+    irq_events[AX_IRQ_SL_MODE] = cfg.evt_sl_mode[AXIS];
+    irq_events[AX_IRQ_SL_LOST] = cfg.evt_sl_lost[AXIS];
   end
 
   always_ff @(posedge clk_i) begin
@@ -183,6 +237,7 @@ module sid_host_axis
   assign cfg.lend[AXIS] = ctrl_q[AX_CTRL_LEND];
   assign cfg.res_source[AXIS] = ctrl_q[AX_CTRL_RES_SOURCE];
   assign cfg.res_select[AXIS] = {ctrl_q[AX_CTRL_LENDER_LSB+:AXIS_W], ctrl_q[AX_CTRL_PAIR]};
+  assign cfg.sensorless[AXIS] = ctrl_q[AX_CTRL_SENSORLESS];
 
   // a pair is on while the axis lends and both of its channels are enabled
   for (genvar pair = 0; pair < PAIRS_PER_AXIS; pair++) begin : g_pair
@@ -203,6 +258,16 @@ module sid_host_axis
     assign cfg.prm_shadow[AXIS][word] = shadow_q[word];
     assign shadow_word_o[word] = shadow_q[word];
     assign active_word_o[word] = active_q[word];
+  end
+
+  for (genvar word = 0; word < SL_CFG_WORDS; word++) begin : g_sl
+    if (word < SL_CFG_WORDS - 1) begin : g_used
+      assign cfg.sl_cfg[AXIS][word] = sl_q[word];
+      assign sl_word_o[word] = sl_q[word];
+    end else begin : g_reserved
+      assign cfg.sl_cfg[AXIS][word] = '0;
+      assign sl_word_o[word] = '0;
+    end
   end
 
   // read values

@@ -5,6 +5,8 @@ module sid_host_checker
     input logic presetn_i,
     input logic take,
     input sid_word_t ax_ctrl[NUM_AXES],
+    input sid_word_t ax_active[NUM_AXES][PRM_WORDS],
+    input sid_word_t ax_sl_cfg[NUM_AXES][SL_CFG_WORDS],
     input logic commit_write,
     input logic set_ok,
     input logic set_in_range,
@@ -20,6 +22,12 @@ module sid_host_checker
   logic [NUM_AXES-1:0] shared_resolver;
   logic three_lenders;
   logic marks_fit;
+  logic [NUM_AXES-1:0] enabled;
+  logic [NUM_AXES-1:0] sensorless;
+  logic [NUM_AXES-1:0] sensorless_conflict;
+  logic [NUM_AXES-1:0] speeds_crossed;
+  logic [NUM_AXES-1:0] sensorless_q;
+  logic [NUM_AXES-1:0] enabled_q;
 
   always_comb begin
     for (int n = 0; n < NUM_AXES; n++) begin
@@ -40,6 +48,17 @@ module sid_host_checker
     for (int r = 0; r < NUM_RES; r++) begin
       marks_fit &= 32'(div_times3) * 32'(set_shadow[r][OSR_W-1:0]) <= 32'(period);
     end
+    for (int n = 0; n < NUM_AXES; n++) begin
+      sid_prm_mode_t mode;
+      logic [31:0] handover;
+      mode = sid_prm_mode_t'(ax_active[n][PRM_MODE]);
+      handover = ax_sl_cfg[n][SL_CFG_HANDOVER];
+      enabled[n] = ax_ctrl[n][AX_CTRL_ENABLE];
+      sensorless[n] = ax_ctrl[n][AX_CTRL_SENSORLESS];
+      sensorless_conflict[n] = sensorless[n] && (ax_ctrl[n][AX_CTRL_RES_SOURCE]
+          || ax_ctrl[n][AX_CTRL_LEND] || mode.async_enable);
+      speeds_crossed[n] = handover != 0 && ax_sl_cfg[n][SL_CFG_LOW] >= handover;
+    end
     three_lenders = 1'b0;
     for (int n = 0; n < NUM_AXES; n++) begin
       three_lenders |= lends == (~(NUM_AXES'(1) << n)) || lends == '1;
@@ -58,6 +77,27 @@ module sid_host_checker
 
   assert property (@(posedge clk_i) disable iff (!presetn_i) shared_resolver == '0)
   else $error("two axes take their angle from one resolver");
+
+  // sensorless rules hold on the registers
+  always_ff @(posedge clk_i) begin
+    if (!presetn_i) begin
+      sensorless_q <= '0;
+      enabled_q <= '0;
+    end else begin
+      sensorless_q <= sensorless;
+      enabled_q <= enabled;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!presetn_i)
+      ((sensorless ^ sensorless_q) & enabled_q) == '0)
+  else $error("SENSORLESS changed while the axis was enabled");
+
+  assert property (@(posedge clk_i) disable iff (!presetn_i) sensorless_conflict == '0)
+  else $error("a sensorless axis lends, takes a resolver or samples asynchronously");
+
+  assert property (@(posedge clk_i) disable iff (!presetn_i) speeds_crossed == '0)
+  else $error("a nonzero SL_HANDOVER is not above SL_LOW");
 
   // the copy of 3 x DIV follows SDM_DIV, clamped to 16..40
   assert property (@(posedge clk_i) disable iff (!presetn_i) 32'(div_times3) == 3 * (

@@ -5,6 +5,7 @@ module sid_host_lend
     input logic [AXIS_W-1:0] axis_i,
     input sid_word_t wdata_i,
     input logic [3:0] wstrb_i,
+    input logic [NUM_AXES-1:0] async_i,
     output logic refuse_o
 );
 
@@ -23,6 +24,7 @@ module sid_host_lend
   logic [NUM_AXES-1:0] other_uses_resolver;
   logic two_others_lend;
   logic source_refused;
+  logic sensorless_refused;
 
   assign old_value = ctrl_i[axis_i];
 
@@ -71,12 +73,20 @@ module sid_host_lend
                        && (new_lender == axis_i || !ctrl_i[new_lender][AX_CTRL_LEND]
                            || (|other_uses_resolver));
 
+  // a sensorless axis changes its source only while disabled, and samples synchronously
+  assign sensorless_refused = (old_value[AX_CTRL_ENABLE]
+                               && new_value[AX_CTRL_SENSORLESS] != old_value[AX_CTRL_SENSORLESS])
+                           || (new_value[AX_CTRL_SENSORLESS]
+                               && (new_value[AX_CTRL_RES_SOURCE] || new_value[AX_CTRL_LEND]
+                                   || async_i[axis_i]));
+
   // A lending axis is never enabled, whether or not the write touches the lending fields, and an
   // axis that lends is stopped before it is enabled, so that its filters restart from a start strobe.
   assign refuse_o = (new_value[AX_CTRL_ENABLE] && (new_value[AX_CTRL_LEND] || old_value[AX_CTRL_LEND]))
                  || (fields_change && (old_value[AX_CTRL_ENABLE]
                                        || (sets_lend && two_others_lend)
                                        || (clears_lend && (|other_uses_axis))
-                                       || source_refused));
+                                       || source_refused))
+                 || sensorless_refused;
 
 endmodule

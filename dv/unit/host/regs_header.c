@@ -58,7 +58,8 @@ int sid_header_value(const char *name, int index, int word)
     if (!strcmp(name, "AX_CMD_REARM")) return SID_AX_CMD_REARM;
     if (!strcmp(name, "AX_IRQ")) {
         const unsigned bits[] = {SID_AX_IRQ_TRIP, SID_AX_IRQ_OVERRUN, SID_AX_IRQ_LOCK_LOST,
-                                 SID_AX_IRQ_INDEX, SID_AX_IRQ_APPLIED, SID_AX_IRQ_SKIPPED};
+                                 SID_AX_IRQ_INDEX, SID_AX_IRQ_APPLIED, SID_AX_IRQ_SKIPPED,
+                                 SID_AX_IRQ_SL_MODE, SID_AX_IRQ_SL_LOST};
         return (int)bits[index];
     }
     if (!strcmp(name, "GLB_IRQ")) {
@@ -71,7 +72,8 @@ int sid_header_value(const char *name, int index, int word)
                                   SID_PRM_KP_Q, SID_PRM_KI_Q, SID_PRM_KB, SID_PRM_R, SID_PRM_LD,
                                   SID_PRM_LQ, SID_PRM_PSI, SID_PRM_TS, SID_PRM_WSCALE,
                                   SID_PRM_VDC_MIN, SID_PRM_HYST_BAND, SID_PRM_HYST_DWELL,
-                                  SID_PRM_HYST_RATE};
+                                  SID_PRM_HYST_RATE, SID_PRM_HYST_SCALE, SID_PRM_OBS_G1,
+                                  SID_PRM_OBS_G2};
         return (int)words[index];
     }
     if (!strcmp(name, "FIRST")) {
@@ -79,7 +81,7 @@ int sid_header_value(const char *name, int index, int word)
                                   SID_CFG_PROT_FIRST, SID_CFG_SCHED_FIRST, SID_CFG_DP_FIRST,
                                   SID_ST_SDM_FIRST, SID_ST_ENC_FIRST, SID_ST_PROT_FIRST,
                                   SID_ST_SCHED_FIRST, SID_ST_PWM_FIRST, SID_ST_DP_FIRST,
-                                  SID_ST_HYST_FIRST};
+                                  SID_ST_HYST_FIRST, SID_ST_SCHED_GATE_SKIPS};
         return (int)words[index];
     }
     if (!strcmp(name, "CAUSE")) {
@@ -177,5 +179,79 @@ int sid_header_value(const char *name, int index, int word)
     if (!strcmp(name, "AX_CTRL_LENDER_MASK")) return SID_AX_CTRL_LENDER_MASK;
     if (!strcmp(name, "AX_CTRL_PAIR")) return SID_AX_CTRL_PAIR;
     if (!strcmp(name, "AX_CTRL_RESOLVER")) return SID_AX_CTRL_RESOLVER(index);
+    if (!strcmp(name, "AX_CTRL_SENSORLESS")) return SID_AX_CTRL_SENSORLESS;
+    if (!strcmp(name, "COEF_OBS")) {
+        const unsigned words[] = {SID_COEF_OBS_SALIENCY, SID_COEF_OBS_WTS};
+        return (int)words[index];
+    }
+    if (!strcmp(name, "AX_SL")) return SID_AX_SL(index, word);
+    if (!strcmp(name, "AX_SL_WORD")) {
+        /* word 7 is reserved and has no name */
+        const unsigned words[] = {SID_AX_SL_ALIGN(index), SID_AX_SL_TARGET(index),
+                                  SID_AX_SL_ACCEL(index), SID_AX_SL_HANDOVER(index),
+                                  SID_AX_SL_LOW(index), SID_AX_SL_STEP(index),
+                                  SID_AX_SL_TIMEOUT(index), 0u, SID_AX_SL_STATE(index),
+                                  SID_AX_SL_FORCED_ANGLE(index), SID_AX_SL_FORCED_SPEED(index),
+                                  SID_AX_SL_OBS_ANGLE(index), SID_AX_SL_OBS_SPEED(index),
+                                  SID_AX_SL_OFFSET(index), SID_AX_SL_ANGLE(index),
+                                  SID_AX_SL_SPEED(index)};
+        return (int)words[word];
+    }
+    if (!strcmp(name, "AX_SL_NAMED")) {
+        const unsigned words[] = {SID_AX_SL_ALIGN(0), SID_AX_SL_TARGET(0), SID_AX_SL_ACCEL(0),
+                                  SID_AX_SL_HANDOVER(0), SID_AX_SL_LOW(0), SID_AX_SL_STEP(0),
+                                  SID_AX_SL_TIMEOUT(0), SID_AX_SL_STATE(0),
+                                  SID_AX_SL_FORCED_ANGLE(0), SID_AX_SL_FORCED_SPEED(0),
+                                  SID_AX_SL_OBS_ANGLE(0), SID_AX_SL_OBS_SPEED(0),
+                                  SID_AX_SL_OFFSET(0), SID_AX_SL_ANGLE(0), SID_AX_SL_SPEED(0)};
+        return (int)words[index];
+    }
+    if (!strcmp(name, "OBS_NAMED")) {
+        const unsigned words[] = {SID_OBS_KP(0), SID_OBS_KI(0), SID_OBS_MAG(0), SID_OBS_TRACK(0),
+                                  SID_OBS_ACQ(0), SID_OBS_SPEED_MAX(0), SID_OBS_ANGLE(0),
+                                  SID_OBS_SPEED(0), SID_OBS_PSI(0), SID_OBS_MAG_ST(0),
+                                  SID_OBS_ERROR(0), SID_OBS_FLAGS(0), SID_OBS_EMF(0)};
+        return (int)words[index];
+    }
+    if (!strcmp(name, "SL_CFG_MASK")) {
+        const unsigned masks[] = {SID_SL_ALIGN_ANGLE_MASK | SID_SL_ALIGN_SAMPLES_MASK,
+                                  0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu,
+                                  0xFFFFFFFFu, SID_SL_TIMEOUT_MASK, 0u};
+        return (int)masks[index];
+    }
+    if (!strcmp(name, "SL_ALIGN_SAMPLES_SHIFT")) return SID_SL_ALIGN_SAMPLES_SHIFT;
+    if (!strcmp(name, "SL_ALIGN_VALUE")) return (int)SID_SL_ALIGN_VALUE(index, word);
+    if (!strcmp(name, "SL_STATE_MODE_MASK")) return SID_SL_STATE_MODE_MASK;
+    if (!strcmp(name, "SL_MODE")) {
+        const unsigned modes[] = {SID_SL_MODE_OFF, SID_SL_MODE_FORCED, SID_SL_MODE_OBSERVER,
+                                  SID_SL_MODE_LOST};
+        return (int)modes[index];
+    }
+    if (!strcmp(name, "SL_STATE_ALIGNING")) return SID_SL_STATE_ALIGNING;
+    if (!strcmp(name, "SL_STATE_SLOT_VALID")) return SID_SL_STATE_SLOT_VALID;
+    if (!strcmp(name, "SL_STATE_LOST_CAUSE_SHIFT")) return SID_SL_STATE_LOST_CAUSE_SHIFT;
+    if (!strcmp(name, "SL_STATE_LOST_CAUSE_MASK")) return SID_SL_STATE_LOST_CAUSE_MASK;
+    if (!strcmp(name, "SL_LOST")) {
+        const unsigned causes[] = {SID_SL_LOST_TIMEOUT, SID_SL_LOST_LOSS};
+        return (int)causes[index];
+    }
+    if (!strcmp(name, "SL_STATE_TIMEOUT_COUNT_SHIFT")) return SID_SL_STATE_TIMEOUT_COUNT_SHIFT;
+    if (!strcmp(name, "SL_STATE_TIMEOUT_COUNT_MASK")) return (int)SID_SL_STATE_TIMEOUT_COUNT_MASK;
+    if (!strcmp(name, "NUM_OBS")) return SID_NUM_OBS;
+    if (!strcmp(name, "OBS_BASE")) return SID_OBS_BASE;
+    if (!strcmp(name, "OBS_STRIDE")) return SID_OBS_STRIDE;
+    if (!strcmp(name, "OBS_BLOCK")) return SID_OBS(index);
+    if (!strcmp(name, "OBS_WORD")) {
+        /* words 3, 7 and 15 have no name: DC is unused, 7 and 15 are reserved */
+        const unsigned words[] = {SID_OBS_KP(index), SID_OBS_KI(index), SID_OBS_MAG(index), 0u,
+                                  SID_OBS_TRACK(index), SID_OBS_ACQ(index),
+                                  SID_OBS_SPEED_MAX(index), 0u, SID_OBS_ANGLE(index),
+                                  SID_OBS_SPEED(index), SID_OBS_PSI(index), SID_OBS_MAG_ST(index),
+                                  SID_OBS_ERROR(index), SID_OBS_FLAGS(index), SID_OBS_EMF(index),
+                                  0u};
+        return (int)words[word];
+    }
+    if (!strcmp(name, "OBS_EMF_BETA_SHIFT")) return SID_OBS_EMF_BETA_SHIFT;
+    if (!strcmp(name, "OBS_EMF_MASK")) return (int)(SID_OBS_EMF_ALPHA_MASK | SID_OBS_EMF_BETA_MASK);
     return -1;
 }

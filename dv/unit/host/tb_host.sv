@@ -101,6 +101,14 @@ module tb_host;
       for (int w = 0; w < RES_STATUS_WORDS; w++) cfg.res_status[r][w] = status_value(7, r, w);
       cfg.evt_res_fault[r] = '0;
     end
+    for (int n = 0; n < NUM_AXES; n++) begin
+      for (int w = 0; w < SL_STATUS_WORDS; w++) cfg.sl_status[n][w] = status_value(8, n, w);
+    end
+    for (int s = 0; s < NUM_OBS; s++) begin
+      for (int w = 0; w < RES_STATUS_WORDS; w++) cfg.obs_status[s][w] = status_value(9, s, w);
+    end
+    cfg.evt_sl_mode = '0;
+    cfg.evt_sl_lost = '0;
     cfg.evt_res_valid = '0;
     cfg.res_apply = 1'b0;
     cfg.res_state = 32'h0000_0000;
@@ -239,7 +247,7 @@ module tb_host;
         write_expect(axis_addr(axis, 'h080 + 4 * word), 32'h1, 1'b1, "COEF write");
       end
       for (int offset = 'h014; offset < 'h100; offset += 4) begin
-        if (offset >= 'h080 && offset < 'h0C0) continue;
+        if (offset >= 'h040 && offset < 'h080 + 4 * COEF_WORDS) continue;
         read_expect(axis_addr(axis, offset), 32'h0, 1'b1, 0, $sformatf("offset %03h", offset));
       end
       read_expect(axis_addr(axis, 'h004), 32'(cfg.coef_valid[axis]) << 2, 1'b0, 0, "AX_CMD");
@@ -640,6 +648,7 @@ module tb_host;
   endtask
 
   `include "tb_host_res_tests.svh"
+  `include "tb_host_sl_tests.svh"
 
   initial begin
     int seed;
@@ -681,6 +690,12 @@ module tb_host;
     test_res_apply();
     test_res_fault();
     test_res_resets();
+    test_sl_map();
+    test_sl_speeds();
+    test_sl_ctrl();
+    test_sl_irq();
+    test_sl_gains();
+    test_sl_resets();
 
     check(stray_requests == 0, $sformatf("%0d window requests while busy", stray_requests));
     check(u_apb.errors == 0, "bus master errors");

@@ -1,6 +1,6 @@
 // resolver registers and the lending fields of AX_CTRL
 
-localparam logic [31:0] AX_CTRL_RW_MASK = 32'h0000_FFF1;
+localparam logic [31:0] AX_CTRL_RW_MASK = 32'h0001_FFF1;
 localparam logic [31:0] LEND = 32'h1 << AX_CTRL_LEND;
 localparam logic [31:0] RES_SOURCE = 32'h1 << AX_CTRL_RES_SOURCE;
 localparam logic [31:0] ENABLE = 32'h1 << AX_CTRL_ENABLE;
@@ -33,7 +33,12 @@ function automatic logic [31:0] strobe_merge(input logic [31:0] old, input logic
   return result;
 endfunction
 
-// The refusal rules of the lending section, one bullet at a time.
+// async sampling of the active set, or of a pending shadow set
+function automatic bit async_sampling(input int axis);
+  return cfg.prm[axis][PRM_MODE][4] || (cfg.commit_pending[axis] && cfg.prm_shadow[axis][PRM_MODE][4]);
+endfunction
+
+// The refusal rules of the lending and sensorless sections, one bullet at a time.
 function automatic bit lend_rules_refuse(input int axis, input logic [31:0] data,
                                          input logic [3:0] strobe);
   logic [31:0] old;
@@ -50,6 +55,10 @@ function automatic bit lend_rules_refuse(input int axis, input logic [31:0] data
   others_lending = 0;
   for (int m = 0; m < NUM_AXES; m++) if (m != axis && ctrl_model[m][AX_CTRL_LEND]) others_lending++;
 
+  if (old[AX_CTRL_ENABLE] && result[AX_CTRL_SENSORLESS] != old[AX_CTRL_SENSORLESS]) return 1'b1;
+  if (result[AX_CTRL_SENSORLESS] && result[AX_CTRL_RES_SOURCE]) return 1'b1;
+  if (result[AX_CTRL_SENSORLESS] && result[AX_CTRL_LEND]) return 1'b1;
+  if (result[AX_CTRL_SENSORLESS] && async_sampling(axis)) return 1'b1;
   if (result[AX_CTRL_ENABLE] && result[AX_CTRL_LEND]) return 1'b1;
   if (result[AX_CTRL_ENABLE] && old[AX_CTRL_LEND]) return 1'b1;
   if (!changes) return 1'b0;
@@ -83,6 +92,7 @@ task automatic check_lend_outputs(input string text);
     value = ctrl_model[n];
     check(cfg.axis_enable[n] == value[AX_CTRL_ENABLE], $sformatf("%s: axis_enable[%0d]", text, n));
     check(cfg.lend[n] == value[AX_CTRL_LEND], $sformatf("%s: lend[%0d]", text, n));
+    check(cfg.sensorless[n] == value[AX_CTRL_SENSORLESS], $sformatf("%s: sensorless[%0d]", text, n));
     check(cfg.res_source[n] == value[AX_CTRL_RES_SOURCE], $sformatf("%s: res_source[%0d]", text, n
           ));
     check(int'(cfg.res_select[n]) == 2 * int'(value[14:13]) + int'(value[15]), $sformatf(
@@ -218,6 +228,7 @@ task automatic test_lend_random();
     data = $urandom;
     // mostly disabled, so that the lending fields move
     if ($urandom_range(3) != 0) data[AX_CTRL_ENABLE] = 1'b0;
+    data[AX_CTRL_SENSORLESS] = $urandom_range(3) == 0;
     strobe = $urandom_range(3) == 0 ? 4'($urandom) : 4'hF;
     refused = lend_rules_refuse(axis, data, strobe);
     u_apb.transfer(1'b1, axis_addr(axis, 'h000), data, strobe, unused, slverr);
@@ -325,11 +336,11 @@ task automatic test_res_map();
   for (int offset = 'h0E0; offset < 'h800; offset += 4) begin
     read_expect(PADDR_W'(offset), 32'h0, 1'b1, 0, $sformatf("unmapped %03h", offset));
   end
-  for (int offset = 'hA00; offset < 'h1000; offset += 4) begin
+  for (int offset = 'hB00; offset < 'h1000; offset += 4) begin
     read_expect(PADDR_W'(offset), 32'h0, 1'b1, 0, $sformatf("unmapped %03h", offset));
   end
   write_expect(14'h0E0, 32'h1, 1'b1, "unmapped 0E0");
-  write_expect(14'hA00, 32'h1, 1'b1, "unmapped A00");
+  write_expect(14'hB00, 32'h1, 1'b1, "unmapped B00");
   write_expect(14'h7FC, 32'h1, 1'b1, "unmapped 7FC");
   write_expect(14'hFFC, 32'h1, 1'b1, "unmapped FFC");
   read_expect(res_word_addr(3, 2) + 14'h1, 32'h0, 1'b1, 0, "misaligned resolver word");

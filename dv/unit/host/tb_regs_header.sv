@@ -11,6 +11,17 @@ module tb_regs_header;
   int checks;
   int status_words[] = '{RES_ST_ANGLE, RES_ST_SPEED, RES_ST_PSI, RES_ST_MAG, RES_ST_ERROR,
                          RES_ST_FLAGS, RES_ST_DC};
+  int sl_named_words[] = '{SL_CFG_ALIGN, SL_CFG_TARGET, SL_CFG_ACCEL, SL_CFG_HANDOVER, SL_CFG_LOW,
+                           SL_CFG_STEP, SL_CFG_TIMEOUT, SL_CFG_WORDS + SL_ST_STATE,
+                           SL_CFG_WORDS + SL_ST_FORCED_ANGLE, SL_CFG_WORDS + SL_ST_FORCED_SPEED,
+                           SL_CFG_WORDS + SL_ST_OBS_ANGLE, SL_CFG_WORDS + SL_ST_OBS_SPEED,
+                           SL_CFG_WORDS + SL_ST_OFFSET, SL_CFG_WORDS + SL_ST_ANGLE,
+                           SL_CFG_WORDS + SL_ST_SPEED};
+  int obs_named_words[] = '{RES_CFG_KP, RES_CFG_KI, RES_CFG_MAG, RES_CFG_TRACK, RES_CFG_ACQ,
+                            RES_CFG_SPEED, RES_STATUS_FIRST + RES_ST_ANGLE,
+                            RES_STATUS_FIRST + RES_ST_SPEED, RES_STATUS_FIRST + RES_ST_PSI,
+                            RES_STATUS_FIRST + RES_ST_MAG, RES_STATUS_FIRST + RES_ST_ERROR,
+                            RES_STATUS_FIRST + RES_ST_FLAGS, RES_STATUS_FIRST + RES_ST_DC};
 
   task automatic check(input string name, input int index, input int word, input longint expected);
     int header;
@@ -166,6 +177,67 @@ module tb_regs_header;
       end
     end
     check("COEF_WORDS", 0, 0, COEF_WORDS);
+    check("COEF_OBS", 0, 0, COEF_OBS_SALIENCY);
+    check("COEF_OBS", 1, 0, COEF_OBS_WTS);
+
+    // sensorless blocks
+    for (int axis = 0; axis < NUM_AXES; axis++) begin
+      int base;
+      base = AXIS_BASE + AXIS_STRIDE * axis + AX_SL_BASE;
+      for (int word = 0; word < SL_CFG_WORDS + SL_STATUS_WORDS; word++) begin
+        check("AX_SL", axis, word, base + 4 * word);
+      end
+      for (int word = 0; word < SL_CFG_WORDS - 1; word++) begin
+        check("AX_SL_WORD", axis, word, base + 4 * word);
+      end
+      for (int word = 0; word < SL_STATUS_WORDS; word++) begin
+        check("AX_SL_WORD", axis, SL_CFG_WORDS + word, base + 4 * (SL_CFG_WORDS + word));
+      end
+    end
+    // each header name at the package's index of its word
+    foreach (sl_named_words[index]) begin
+      check("AX_SL_NAMED", index, 0, AXIS_BASE + AX_SL_BASE + 4 * sl_named_words[index]);
+    end
+    for (int word = 0; word < SL_CFG_WORDS; word++) begin
+      check("SL_CFG_MASK", word, 0, sl_cfg_mask(word));
+    end
+    check("SL_ALIGN_SAMPLES_SHIFT", 0, 0, SL_ALIGN_SAMPLES_LSB);
+    check("SL_ALIGN_VALUE", 'h4000, 12, (12 << SL_ALIGN_SAMPLES_LSB) | 'h4000);
+    check("SL_ALIGN_VALUE", 'hFFFF, 'hFFFF, sl_cfg_mask(SL_CFG_ALIGN));
+    check("SL_STATE_MODE_MASK", 0, 0, ((1 << $bits(sid_sl_mode_e)) - 1) << SL_STATE_MODE_LSB);
+    check("SL_MODE", 0, 0, SL_OFF);
+    check("SL_MODE", 1, 0, SL_FORCED);
+    check("SL_MODE", 2, 0, SL_OBSERVER);
+    check("SL_MODE", 3, 0, SL_LOST);
+    check("SL_STATE_ALIGNING", 0, 0, 1 << SL_STATE_ALIGNING);
+    check("SL_STATE_SLOT_VALID", 0, 0, 1 << SL_STATE_SLOT_VALID);
+    check("SL_STATE_LOST_CAUSE_SHIFT", 0, 0, SL_STATE_LOST_CAUSE_LSB);
+    check("SL_STATE_LOST_CAUSE_MASK", 0, 0, 3 << SL_STATE_LOST_CAUSE_LSB);
+    check("SL_LOST", 0, 0, SL_LOST_TIMEOUT);
+    check("SL_LOST", 1, 0, SL_LOST_LOSS);
+    check("SL_STATE_TIMEOUT_COUNT_SHIFT", 0, 0, SL_STATE_TIMEOUT_COUNT_LSB);
+    check("SL_STATE_TIMEOUT_COUNT_MASK", 0, 0, 32'hFFFF_FFFF << SL_STATE_TIMEOUT_COUNT_LSB);
+
+    // observer slot blocks
+    check("NUM_OBS", 0, 0, NUM_OBS);
+    check("OBS_BASE", 0, 0, REG_OBS_BASE);
+    check("OBS_STRIDE", 0, 0, RES_STRIDE);
+    for (int slot = 0; slot < NUM_OBS; slot++) begin
+      int base;
+      base = REG_OBS_BASE + RES_STRIDE * slot;
+      check("OBS_BLOCK", slot, 0, base);
+      for (int word = 0; word < RES_CFG_WORDS - 1; word++) begin
+        if (word != RES_CFG_DC) check("OBS_WORD", slot, word, base + 4 * word);
+      end
+      for (int word = 0; word < RES_STATUS_WORDS; word++) begin
+        check("OBS_WORD", slot, RES_STATUS_FIRST + word, base + 4 * (RES_STATUS_FIRST + word));
+      end
+    end
+    foreach (obs_named_words[index]) begin
+      check("OBS_NAMED", index, 0, REG_OBS_BASE + 4 * obs_named_words[index]);
+    end
+    check("OBS_EMF_BETA_SHIFT", 0, 0, 16);
+    check("OBS_EMF_MASK", 0, 0, 32'hFFFF_FFFF);
 
     // capture window and its registers
     check("CAP_WINDOW_BASE", 0, 0, CAP_WINDOW_BASE);
@@ -218,6 +290,9 @@ module tb_regs_header;
     check("AX_IRQ", 3, 0, 1 << AX_IRQ_INDEX);
     check("AX_IRQ", 4, 0, 1 << AX_IRQ_APPLIED);
     check("AX_IRQ", 5, 0, 1 << AX_IRQ_SKIPPED);
+    check("AX_IRQ", 6, 0, 1 << AX_IRQ_SL_MODE);
+    check("AX_IRQ", 7, 0, 1 << AX_IRQ_SL_LOST);
+    check("AX_CTRL_SENSORLESS", 0, 0, 1 << AX_CTRL_SENSORLESS);
 
     // parameter words
     check("PRM", 0, 0, PRM_MODE);
@@ -241,6 +316,9 @@ module tb_regs_header;
     check("PRM", 18, 0, PRM_HYST_BAND);
     check("PRM", 19, 0, PRM_HYST_DWELL);
     check("PRM", 20, 0, PRM_HYST_RATE);
+    check("PRM", 21, 0, PRM_HYST_SCALE);
+    check("PRM", 22, 0, PRM_OBS_G1);
+    check("PRM", 23, 0, PRM_OBS_G2);
 
     // word ranges
     check("FIRST", 0, 0, CFG_SDM_FIRST);
@@ -256,6 +334,7 @@ module tb_regs_header;
     check("FIRST", 10, 0, ST_PWM_FIRST);
     check("FIRST", 11, 0, ST_DP_FIRST);
     check("FIRST", 12, 0, ST_HYST_FIRST);
+    check("FIRST", 13, 0, ST_SCHED_FIRST + 6);
 
     // trip causes
     check("CAUSE", 0, 0, 1 << CAUSE_CMP_HIGH0);
