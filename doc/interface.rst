@@ -334,8 +334,9 @@ Axis n (0 to 3) occupies 0x1000 + 0x400 n to 0x13FF + 0x400 n.
      - 0
      - [0] ENABLE; [7:4] CH_EN, channel enables; [8] SAFE, safe state (0 all-off, 1 low-side short);
        [9] ANGLE_SRC (0 encoder, 1 Hall); [10] CAPTURE, records of this axis go to the capture buffer;
-       [11] LEND, [12] RES_SOURCE, [14:13] LENDER, [15] PAIR, see Resolver interface, which also gives
-       the writes that are refused. ENABLE is also cleared by a core reset.
+       [11] LEND, [12] RES_SOURCE, [14:13] LENDER, [15] PAIR, see Resolver interface; [16]
+       SENSORLESS, see Sensorless observer. Both sections give the writes that are refused. ENABLE is
+       also cleared by a core reset.
    * - 0x004
      - AX_CMD
      - RW, core
@@ -354,14 +355,20 @@ Axis n (0 to 3) occupies 0x1000 + 0x400 n to 0x13FF + 0x400 n.
      - AX_IRQ_STATUS
      - W1C
      - 0
-     - [0] TRIP, [1] OVERRUN, [2] LOCK_LOST, [3] INDEX, [4] APPLIED, [5] SKIPPED
+     - [0] TRIP, [1] OVERRUN, [2] LOCK_LOST, [3] INDEX, [4] APPLIED, [5] SKIPPED, [6] SL_MODE,
+       [7] SL_LOST
    * - 0x010
      - AX_IRQ_ENABLE
      - RW
      - 0
      - same bits as AX_IRQ_STATUS
+   * - 0x040 + 4w
+     - SL[w], w = 0..15
+     - RW (0 to 6), RO, core (8 to 15)
+     - 0
+     - sensorless block, see Sensorless observer
    * - 0x080 + 4w
-     - COEF[w], w = 0..15
+     - COEF[w], w = 0..17
      - RO, core
      - \-
      - derived coefficients of the active bank (``cfg.dp_coef``), see the datapath
@@ -389,7 +396,7 @@ Axis n (0 to 3) occupies 0x1000 + 0x400 n to 0x13FF + 0x400 n.
      - live status: 0 to 15 sigma-delta bank, 16 to 23 angle, 24 to 31 protection, 32 to 39
        scheduler, 40 to 47 modulator, 48 to 55 datapath, 56 to 63 hysteresis path
 
-Offsets 0x014 to 0x07F and 0x0C0 to 0x0FF of an axis are unmapped. The capture window takes 0x2000 to
+Offsets 0x014 to 0x03F and 0x0C8 to 0x0FF of an axis are unmapped. The capture window takes 0x2000 to
 0x2FFF (read-only, *core*, see the capture buffer), and every address from 0x3000 up is unmapped.
 
 Parameter sets and commit
@@ -4818,7 +4825,8 @@ the next update or 200 cycles after the skip's ``res.valid``. The bits ON, VALID
 of RES_FLAGS are live: in every cycle they show ``cfg.res_on[r]``, ``res.angle_valid[r]``, ON and not
 VALID, and ``res.fault[r]``. Bit 15 is set by the CHANNEL bit of the last update and, while the
 resolver is on, by the channel fault of the same cycle. Offsets 0x0A0 to 0x0DF outside the words above,
-0x094 to 0x09F, 0x0E0 to 0x7FF and 0xA00 to 0xFFF are unmapped.
+0x094 to 0x09F, 0x0E0 to 0x7FF and 0xB00 to 0xFFF are unmapped, and 0xA00 to 0xAFF hold the observer
+slot blocks (see Sensorless observer).
 
 Resets
 ------
@@ -5210,8 +5218,9 @@ written at any time. The angle unit takes them at the next sample event.
      - \-
      - reserved, reads zero, writes complete and are ignored
 
-A write to SL_HANDOVER or SL_LOW after which HANDOVER is not 0 and LOW >= HANDOVER is refused with
-PSLVERR and changes nothing.
+A write to SL_HANDOVER or SL_LOW is refused with PSLVERR, and changes nothing, when the word it would
+leave (its strobed bytes written, the others kept) and the other word give a nonzero HANDOVER with
+LOW >= HANDOVER, compared as unsigned numbers.
 
 .. list-table:: sensorless status words (RO, core)
    :header-rows: 1
@@ -5246,24 +5255,60 @@ PSLVERR and changes nothing.
      - SL_SPEED
      - the speed in use, signed
 
-AX_CTRL bit 16 is SENSORLESS. A write to AX_CTRL is refused with PSLVERR and changes nothing when, in
-its setup cycle, ENABLE is 1 and the write changes SENSORLESS, or the resulting SENSORLESS is 1 with
-RES_SOURCE or LEND, or the resulting SENSORLESS is 1 while PRM_MODE.async_enable of the active set is
-1. A commit of a set with async_enable on a sensorless axis is refused as well. The observer needs one
-sample per interval, so a sensorless axis runs in a synchronous mode.
+A write to AX_CTRL of axis n is refused with PSLVERR, and changes nothing, when in its setup cycle:
 
-Observer slot s has a block of sixteen words at 0xA00 + 0x40 s. Words 0 to 6 are the resolver
-block's words 0 to 6 (RES_DC has no effect), words 8 to 13 the resolver status words, and word 14 is
-OBS_EMF, [15:0] e_alpha and [31:16] e_beta of the last entry as Q1.15, saturated. Words 7 and 15 read
-zero. Offsets 0xB00 to 0xFFF are unmapped. G1 and G2 are PRM words 28 and 29 of the shadowed
-parameter set, coefficients. The derived coefficient words 16 and 17 read at axis offsets 0x0C0 and
-0x0C4.
+* ENABLE is 1 (the register, not the written value) and the write changes SENSORLESS;
+* the resulting SENSORLESS is 1 and the resulting RES_SOURCE or LEND is 1;
+* the resulting SENSORLESS is 1 and PRM_MODE.async_enable is set in the active set, or a commit of
+  the axis is pending and the shadow set has it set.
+
+These rules apply to every AX_CTRL write, beside the lending rules. A write with PSTRB byte 2 low
+leaves bits [23:16] unchanged and is checked with their old values. An AX_CMD write with COMMIT set
+in a strobed byte 0 is refused with PSLVERR, and changes nothing (REARM included), when SENSORLESS is
+1 and the shadow set has PRM_MODE.async_enable set. The observer needs one sample per interval, so a
+sensorless axis never samples asynchronously.
+
+Observer slot s (0 to 3) has a block of sixteen words at 0xA00 + 0x40 s. Words 0 to 6 are RW with the
+fields and masks of the resolver block (OBS_KP, OBS_KI, OBS_MAG, word 3 writable but without effect,
+OBS_TRACK, OBS_ACQ, OBS_SPEED_MAX) and reset to 0 with the host. Words 8 to 13 are RO, *core*, and
+follow the resolver status words. Word 14, OBS_EMF, is RO, *core*, with [15:0] e_alpha and [31:16]
+e_beta of the last entry as Q1.15, saturated. Words 7 and 15 are reserved: they read zero and ignore
+writes, which complete normally. Offsets 0xB00 to 0xFFF are unmapped.
+
+PRM words 28 (OBS_G1) and 29 (OBS_G2) are coefficient words (mask 0x3F03FFFF) in both parameter
+sets, so the gains are applied atomically with R, Ld and Lq. COEF words 16 (OBS_SALIENCY) and 17
+(OBS_WTS) are read at axis offsets 0x0C0 and 0x0C4 like every COEF word.
 
 Resets
 ------
 
 A core reset clears the observer states of every axis, every observer slot, the mode machine and the
-sensorless status words. A sensorless axis that is enabled enters FORCED with alignment in the first
-cycle after the reset. SENSORLESS, the sensorless words, the slot words, G1 and G2 are host registers
+sensorless status words. It also clears ENABLE, so every mode is OFF until software enables the
+axis again, which then enters FORCED with alignment. SENSORLESS, the sensorless words, the slot words, G1 and G2 are host registers
 and are kept. A host reset returns them to their reset values and disables every axis, so every mode
-goes to OFF.
+goes to OFF. Because a core reset clears ENABLE, SENSORLESS can be changed by the first write after
+it. An access in the first cycle after either reset follows the host section. In particular, an
+SL_HANDOVER, SL_LOW or AX_CTRL write taken after a host reset is checked against the reset values,
+and a *core* word set up in the last core reset cycle answers PSLVERR.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - an AX_CTRL write that sets SENSORLESS and a pending commit of a set with async_enable
+     - the write is refused, so the apply cannot meet a sensorless axis
+   * - an observer entry and a waiting entry of the same slot
+     - the new entry takes the waiting entry's place in the queue and the waiting entry is not served
+   * - a re-arm and a sample event of a sensorless axis in one cycle
+     - the re-arm wins: the axis enters FORCED with alignment
+
+Assertions
+----------
+
+The bound checker ``sid_host_checker`` also states that SENSORLESS never changes while the axis was
+enabled, is never set with RES_SOURCE, LEND or an asynchronous active set, and that a nonzero
+SL_HANDOVER is always above SL_LOW.
