@@ -1,6 +1,7 @@
 module tb_dp;
   import sid_pkg::*;
   import sid_ref_pkg::*;
+  import sid_obs_ref_pkg::*;
   import tb_dp_pkg::*;
 
   // job timing, cycles after issue
@@ -40,6 +41,7 @@ module tb_dp;
   sid_vref_if vref_bus ();
   sid_switch_if switch_bus ();
   sid_record_if record_bus ();
+  sid_obs_if obs_bus ();
 
   sid_dp dut (
       .clk_i (clk),
@@ -49,7 +51,8 @@ module tb_dp;
       .job   (job_bus),
       .vref  (vref_bus),
       .sw    (switch_bus),
-      .rec   (record_bus)
+      .rec   (record_bus),
+      .obs   (obs_bus)
   );
 
   initial begin
@@ -84,6 +87,7 @@ module tb_dp;
   bit stray_at_done;
 
   axis_setup_t setup[NUM_AXES];
+  obs_fields_t obs_fields;
   sid_word_t status_seen[NUM_AXES][ST_DP_WORDS];
 
   // shadow sets and coefficient banks as driven by the testbench
@@ -289,6 +293,11 @@ module tb_dp;
     job_bus.omega = sid_omega_t'($urandom);
     job_bus.id_ref = sid_q15_t'($urandom);
     job_bus.iq_ref = sid_q15_t'($urandom);
+    job_bus.observe = 1'($urandom);
+    job_bus.reseed = 1'($urandom);
+    job_bus.omega_obs = sid_omega_t'($urandom);
+    job_bus.age = OBS_AGE_W'($urandom);
+    for (int k = 0; k < NUM_LEGS; k++) job_bus.ontime_obs[k] = sid_period_t'($urandom);
   endtask
 
   task automatic drive_job(sid_ref_job_t job);
@@ -310,6 +319,11 @@ module tb_dp;
     job_bus.omega = job.omega;
     job_bus.id_ref = job.id_ref;
     job_bus.iq_ref = job.iq_ref;
+    job_bus.observe = obs_fields.observe;
+    job_bus.reseed = obs_fields.reseed;
+    job_bus.omega_obs = obs_fields.omega_obs;
+    job_bus.age = obs_fields.age;
+    job_bus.ontime_obs = obs_fields.ontime_obs;
   endtask
 
   // active words of the other axes hold random values during a job
@@ -520,6 +534,7 @@ module tb_dp;
     modelled = control && result.modelled;
     voltage_out = modelled && (job.law == LAW_PI || job.law == LAW_DEADBEAT);
     program_timing(job, expect_vref, expect_last);
+    obs_issue(job, prm, result, expect_last);
 
     care = flag_care(result, prm);
     flags = flags_of(job, result);
@@ -627,6 +642,8 @@ module tb_dp;
         end
       end
 
+      obs_cycle(job, r);
+
       // status: other axes never move, the job's axis once, at done
       check_status_stable(job.axis);
       for (int w = 0; w < ST_DP_WORDS; w++) begin
@@ -645,6 +662,8 @@ module tb_dp;
       end
     end
 
+    obs_done(job, done_at);
+
     // timing
     if (job.kind == JOB_PREPARE) begin
       prep_done_cycles[done_at]++;
@@ -660,7 +679,8 @@ module tb_dp;
         timing_fail($sformatf("vref.valid at cycle %0d", vref_at));
       if (expect_last != 0 && done_at != expect_last)
         timing_fail($sformatf("done at cycle %0d", done_at));
-      if (job.law == LAW_DEADBEAT) begin
+      // the observer's length is held to its budget by the length test
+      if (job.law == LAW_DEADBEAT && !obs_fields.observe) begin
         if (result.vref_valid && vref_at > DEADBEAT_VREF_BUDGET)
           timing_fail($sformatf("deadbeat vref.valid at cycle %0d, budget %0d", vref_at,
                                 DEADBEAT_VREF_BUDGET));
@@ -923,6 +943,7 @@ module tb_dp;
   `include "tb_dp_prepare_tests.svh"
   `include "tb_dp_law_tests.svh"
   `include "tb_dp_hyst_tests.svh"
+  `include "tb_dp_obs_tests.svh"
 
   initial begin
     int seed;
@@ -949,6 +970,22 @@ module tb_dp;
       law_restart[l] = 0;
     end
     cycle = 0;
+    obs_fields = '{default: 0};
+    obs_job_running = 1'b0;
+    obs_entries = 0;
+    obs_checked = 0;
+    obs_restarts = 0;
+    obs_reseeds = 0;
+    obs_holds = 0;
+    obs_plain_jobs = 0;
+    obs_max_phi = 0.0;
+    foreach (obs_range[k]) obs_range[k] = 0.0;
+    foreach (obs_max_error[k]) begin
+      obs_max_error[k] = 0.0;
+      obs_test_max_error[k] = 0.0;
+      obs_over[k] = 0;
+    end
+    foreach (obs_length_seen[l, v]) obs_length_seen[l][v] = 0;
     request = 1'b0;
     request_last = 1'b0;
     reset_last = 1'b0;
@@ -981,6 +1018,7 @@ module tb_dp;
       coef_max_ratio[w] = 0.0;
     end
     coef_checks = 0;
+    obs_words_out_of_range = 0;
     coef_out_of_range = 0;
     foreach (coef_switch_age[a]) coef_switch_age[a] = 0;
     coef_active = '0;
@@ -1003,9 +1041,14 @@ module tb_dp;
       "prepare": run_prepare_tests();
       "law": run_law_tests();
       "hyst_ref": run_hyst_tests();
+      "obs_pi": test_obs_random(LAW_PI);
+      "obs_deadbeat": test_obs_random(LAW_DEADBEAT);
+      "obs_hyst": test_obs_random(LAW_HYST_VAR);
+      "obs_length": test_obs_length();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     report_summary();
+    report_observer();
 
     if (errors == 0) begin
       $display("TEST PASSED tb_dp %s", test_name);

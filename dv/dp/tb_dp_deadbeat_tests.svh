@@ -183,6 +183,30 @@
   int coef_checks;
   int coef_out_of_range;
 
+  // words of the observer, held to their bounds while 2^7 <= W Ts < 2^22 and |c| < 32
+  int obs_words_out_of_range;
+
+  function automatic void observer_words(sid_prm_words_t prm, ref sid_ref_coef_t expected);
+    sid_ref_machine_t m;
+    real wts;
+    m = machine_of(prm);
+    wts = coef_value(prm[PRM_WSCALE]) * m.interval;
+    expected.value[COEF_OBS_SALIENCY] = (m.ind_d - m.ind_q) * m.interval / m.ind_d;
+    expected.value[COEF_OBS_WTS] = wts;
+    expected.tolerance[COEF_OBS_SALIENCY] = pow2(-16);
+    expected.tolerance[COEF_OBS_WTS] = pow2(-16);
+    expected.floor[COEF_OBS_SALIENCY] = pow2(-24);
+    expected.floor[COEF_OBS_WTS] = 0.0;
+    if (abs_real(expected.value[COEF_OBS_SALIENCY]) >= 32.0) begin
+      expected.used[COEF_OBS_SALIENCY] = 1'b0;
+      obs_words_out_of_range++;
+    end
+    if (wts < pow2(7) || wts >= pow2(22)) begin
+      expected.used[COEF_OBS_WTS] = 1'b0;
+      obs_words_out_of_range++;
+    end
+  endfunction
+
   task automatic check_coefficients_body(int unsigned axis);
     sid_ref_coef_t expected;
     sid_prm_words_t source;
@@ -219,8 +243,10 @@
     end
     m = machine_of(source);
     expected = sid_ref_model::derive(source, seen[COEF_GD_HI], seen[COEF_GQ_HI]);
+    observer_words(source, expected);
     coef_checks++;
     for (int w = 0; w < COEF_WORDS; w++) begin
+      if (!expected.used[w]) continue;
       if (w == COEF_GD_LO || w == COEF_GQ_LO) begin
         // the rounded gain and its remainder together
         error = abs_real(seen[w] + seen[w-2] - expected.value[w-2]);
@@ -258,6 +284,7 @@
   function automatic void report_coefficients();
     $display("derived coefficients checked on %0d prepared sets (%0d more outside the ranges)",
              coef_checks, coef_out_of_range);
+    $display("observer words left unchecked outside their ranges: %0d", obs_words_out_of_range);
     for (int w = 0; w < COEF_WORDS; w++) begin
       $display("COEF%0d: max relative error %.3g, %.3f of its bound", w, coef_max_error[w],
                coef_max_ratio[w]);

@@ -12,6 +12,15 @@ package tb_dp_pkg;
     longint full_scale;
   } axis_setup_t;
 
+  // observer fields of a job, apart from the fields that the reference model reads
+  typedef struct {
+    bit observe;
+    bit reseed;
+    sid_omega_t omega_obs;
+    logic [OBS_AGE_W-1:0] age;
+    sid_period_t ontime_obs[NUM_LEGS];
+  } obs_fields_t;
+
   // Stimulus helpers are class methods, so that the coverage simulator calls them instead of
   // copying them into every test.
   class tb_dp_stimulus;

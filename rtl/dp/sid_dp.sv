@@ -9,7 +9,8 @@ module sid_dp
     sid_job_if.dp job,
     sid_vref_if.dp vref,
     sid_switch_if.dp sw,
-    sid_record_if.dp rec
+    sid_record_if.dp rec,
+    sid_obs_if.dp obs
 );
 
   localparam int SOURCES = 1 << SRC_W;
@@ -26,6 +27,13 @@ module sid_dp
   localparam int PERIOD_SHIFT = FRAC_W - 11;
   localparam int SHARE_LSB = 16;
   localparam int SHARE_W = 16;
+  // on-time sums 2 t0 - t1 - t2 and t1 - t2
+  localparam int ONTIME_SUM_W = PERIOD_W + 2;
+  // addends of the rotation series, rounded to the nearest code
+  localparam sid_wide_t SIXTH_VALUE = ((1 << (FRAC_W + 1)) / 6 + 1) >> 1;
+  localparam sid_wide_t TWENTY_FOURTH_VALUE = ((1 << (FRAC_W + 1)) / 24 + 1) >> 1;
+  localparam sid_wide_t HUNDRED_TWENTIETH_VALUE = ((1 << (FRAC_W + 1)) / 120 + 1) >> 1;
+  localparam sid_wide_t HALF_VALUE = 1 << (FRAC_W - 1);
 
   typedef enum logic [1:0] {
     SEQ_IDLE,
@@ -38,6 +46,8 @@ module sid_dp
   sid_dp_pc_t pc_q;
   sid_dp_pc_t entry;
   sid_dp_instr_t fetched;
+  sid_dp_instr_t obs_fetched;
+  sid_dp_instr_t merged;
   sid_dp_instr_t instr;
   logic accept;
   logic running;
@@ -64,6 +74,21 @@ module sid_dp
   sid_period_t ontime_q[NUM_LEGS];
   logic [FLAG_W-1:0] flags_q;
 
+  // observer job fields and sequencing
+  logic observe_q;
+  logic reseed_q;
+  logic reseed_job;
+  sid_omega_t omega_obs_q;
+  logic [OBS_AGE_W-1:0] age_q;
+  logic signed [ONTIME_SUM_W-1:0] ontime_alpha;
+  logic signed [ONTIME_SUM_W-1:0] ontime_beta;
+  logic signed [ONTIME_SUM_W-1:0] ontime_alpha_q;
+  logic signed [ONTIME_SUM_W-1:0] ontime_beta_q;
+  sid_dp_obs_prog_e obs_prog;
+  logic [OBS_PC_W-1:0] obs_pc_q;
+  logic main_end_q;
+  logic neg_product;
+
   // state file and scratch file
   sid_wide_t int_d_q[NUM_AXES];
   sid_wide_t int_q_q[NUM_AXES];
@@ -79,6 +104,9 @@ module sid_dp
   sid_wide_t vlast_q_next;
   sid_wide_t vprev_d_next;
   sid_wide_t vprev_q_next;
+  sid_wide_t obs_temp_next[OBS_TEMPS];
+  sid_wide_t obs_state_next[OBS_STATES];
+  logic obs_clear;
 
   // coefficient bank of the job
   sid_word_t bank_next[COEF_WORDS];
@@ -207,6 +235,35 @@ module sid_dp
       .instr_o(fetched)
   );
 
+  // observer segment of the job's program, addressed by the cycles since the launch
+  always_comb begin
+    unique case (law_q)
+      LAW_PI: obs_prog = OBS_PROG_PI;
+      LAW_DEADBEAT: obs_prog = OBS_PROG_DEADBEAT;
+      default: obs_prog = OBS_PROG_HYST;
+    endcase
+  end
+
+  sid_dp_obs_rom u_obs_rom (
+      .prog_i(obs_prog),
+      .reseed_i(reseed_job),
+      .pc_i(obs_pc_q),
+      .instr_o(obs_fetched)
+  );
+
+  // In an observer job the observer words take the slots that the program leaves empty and end
+  // the job with their own report, so the program's report and the words past it are dropped.
+  always_comb begin
+    merged = fetched;
+    if (observe_q) begin
+      merged = main_end_q ? NOP : fetched;
+      if (obs_fetched.op) begin
+        merged = obs_fetched;
+      end
+      merged.ctl = main_end_q || fetched.ctl == CTL_REPORT ? obs_fetched.ctl : fetched.ctl;
+    end
+  end
+
   // an issue while busy, done cycle included, is ignored
   assign accept   = job.issue && !job.busy;
   assign running  = seq_q == SEQ_RUN;
@@ -246,8 +303,16 @@ module sid_dp
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       instr <= NOP;
+      obs_pc_q <= '0;
+      main_end_q <= 1'b0;
     end else begin
-      instr <= fetched;
+      instr <= merged;
+      obs_pc_q <= accept ? '0 : obs_pc_q + 1'b1;
+      if (accept) begin
+        main_end_q <= 1'b0;
+      end else if (observe_q && fetched.ctl == CTL_REPORT) begin
+        main_end_q <= 1'b1;
+      end
     end
   end
 
@@ -279,6 +344,12 @@ module sid_dp
       for (int k = 0; k < NUM_LEGS; k++) begin
         ontime_q[k] <= '0;
       end
+      observe_q <= 1'b0;
+      reseed_q <= 1'b0;
+      omega_obs_q <= '0;
+      age_q <= '0;
+      ontime_alpha_q <= '0;
+      ontime_beta_q <= '0;
     end else if (accept) begin
       axis_q <= job.axis;
       law_q <= job.law;
@@ -301,12 +372,25 @@ module sid_dp
       for (int k = 0; k < NUM_LEGS; k++) begin
         ontime_q[k] <= sw.ontime[job.axis][k];
       end
+      observe_q <= job.observe && job.kind == JOB_CONTROL;
+      reseed_q <= job.reseed;
+      omega_obs_q <= job.omega_obs;
+      age_q <= job.age;
+      ontime_alpha_q <= ontime_alpha;
+      ontime_beta_q <= ontime_beta;
     end
   end
+
+  // on-time sums of the observer voltage, so that each component is one exact operand
+  assign ontime_alpha = (ONTIME_SUM_W'(job.ontime_obs[0]) <<< 1) - ONTIME_SUM_W'(job.ontime_obs[1]) -
+      ONTIME_SUM_W'(job.ontime_obs[2]);
+  assign ontime_beta = ONTIME_SUM_W'(job.ontime_obs[1]) - ONTIME_SUM_W'(job.ontime_obs[2]);
 
   // a restart is a job from rest, never a preload
   assign preload = (init_q && !restart_q) || hold_q;
   assign restart_clear = seq_q == SEQ_LAUNCH && restart_q;
+  assign obs_clear = restart_clear && observe_q;
+  assign reseed_job = reseed_q && !restart_q;
 
   // operand sources, a preparation reads the committed shadow set unless told otherwise
   assign prm = (prepare_q && !prep_active_q) ? cfg.prm_shadow[axis_q] : cfg.prm[axis_q];
@@ -376,6 +460,19 @@ module sid_dp
     source_value[SRC_ONTIME1] = WIDE_W'(ontime_q[1]);
     source_value[SRC_ONTIME2] = WIDE_W'(ontime_q[2]);
     source_value[SRC_SHARE] = WIDE_W'(prm[PRM_VLIMIT][SHARE_LSB+:SHARE_W]) << (FRAC_W - SHARE_W);
+    for (int t = 0; t < OBS_TEMPS; t++) begin
+      source_value[OBS_FIRST+SRC_W'(t)] = obs_temp_next[t];
+    end
+    for (int k = 0; k < OBS_STATES; k++) begin
+      source_value[SRC_OBS_IA+SRC_W'(k)] = obs_state_next[k];
+    end
+    source_value[SRC_OMEGA_OBS] = omega_obs_q;
+    source_value[SRC_OBS_TA] = WIDE_W'(ontime_alpha_q);
+    source_value[SRC_OBS_TB] = WIDE_W'(ontime_beta_q);
+    source_value[SRC_SIXTH] = SIXTH_VALUE;
+    source_value[SRC_TWENTY_FOURTH] = TWENTY_FOURTH_VALUE;
+    source_value[SRC_HUNDRED_TWENTIETH] = HUNDRED_TWENTIETH_VALUE;
+    source_value[SRC_HALF] = HALF_VALUE;
   end
 
   // samples less their offsets, read as operand a only, so that the subtraction stays off the
@@ -395,6 +492,7 @@ module sid_dp
   always_comb begin
     kill_product = 1'b0;
     c_source = instr.c;
+    neg_product = instr.neg_p;
     unique case (instr.pred)
       PRED_PRELOAD_ALT: begin
         if (preload) begin
@@ -422,6 +520,15 @@ module sid_dp
         end
       end
       PRED_FF: kill_product = !mode.ff_enable;
+      PRED_RESTART_KILL: kill_product = restart_q;
+      PRED_RESTART_ALT: begin
+        if (restart_q) begin
+          kill_product = 1'b1;
+          c_source = instr.alt;
+        end
+      end
+      // a re-seed takes the sign of the observer speed, zero counting as positive
+      PRED_OMEGA_SIGN: neg_product = instr.neg_p ^ omega_obs_q[OMEGA_W-1];
       default: ;
     endcase
   end
@@ -496,7 +603,7 @@ module sid_dp
       sel_shift_q <= instr.shift;
       sel_c_q <= source_value[c_source];
       sel_d_q <= source_value[instr.d];
-      sel_neg_p_q <= instr.neg_p;
+      sel_neg_p_q <= neg_product;
       sel_neg_c_q <= instr.neg_c;
       sel_limit_q <= instr.limit;
       sel_dst_q <= instr.dst;
@@ -648,6 +755,23 @@ module sid_dp
     vprev_d_next = wb_valid_q && wb_dst_q == SRC_VPREV_D ? wb_result : vprev_d_q[axis_q];
     vprev_q_next = wb_valid_q && wb_dst_q == SRC_VPREV_Q ? wb_result : vprev_q_q[axis_q];
   end
+
+  // observer temporaries and states, and the observer entry
+  sid_dp_obs u_obs (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .axis_i(axis_q),
+      .write_i(wb_valid_q),
+      .dst_i(wb_dst_q),
+      .result_i(wb_result),
+      .clear_i(obs_clear),
+      .entry_i(done_q && observe_q),
+      .age_i(age_q),
+      .cycles_i(obs_pc_q),
+      .temp_o(obs_temp_next),
+      .state_o(obs_state_next),
+      .obs(obs)
+  );
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

@@ -17,5 +17,14 @@ bind sid_dp sid_dp_checker u_sid_dp_checker (
     .op_a_high(op_a_high_q),
     .op_a_low(op_a_low_q),
     .op_b(op_b_q),
-    .write_valid(wb_valid_q)
+    .write_valid(wb_valid_q),
+    .write_dst(wb_dst_q),
+    .fetching(seq_q != SEQ_IDLE),
+    .observe(observe_q),
+    .main_op(fetched.op),
+    .main_end(main_end_q),
+    .obs_op(obs_fetched.op),
+    .obs_valid(obs.valid),
+    .obs_axis(obs.axis),
+    .axis(axis_q)
 );

@@ -2,7 +2,7 @@ module sid_dp_checker
   import sid_pkg::*;
   import sid_dp_pkg::*;
 #(
-    parameter int MAX_JOB_CYCLES = 122,
+    parameter int MAX_JOB_CYCLES = 168,
     parameter int MAX_CHUNK_CYCLES = 16
 ) (
     input logic clk_i,
@@ -26,7 +26,16 @@ module sid_dp_checker
     input sid_dp_mant_t op_a_high,
     input sid_dp_mant_t op_a_low,
     input sid_dp_mant_t op_b,
-    input logic write_valid
+    input logic write_valid,
+    input sid_dp_src_t write_dst,
+    input logic fetching,
+    input logic observe,
+    input logic main_op,
+    input logic main_end,
+    input logic obs_op,
+    input logic obs_valid,
+    input logic [AXIS_W-1:0] obs_axis,
+    input logic [AXIS_W-1:0] axis
 );
 
   localparam int WRITE_LATENCY = 6;
@@ -40,6 +49,7 @@ module sid_dp_checker
   logic vref_seen_q;
   logic read_early;
   logic write_open;
+  logic observer_write;
 
   // an issue while busy is ignored by the datapath
   assign accepted = issue && !busy;
@@ -112,6 +122,9 @@ module sid_dp_checker
     end
   end
 
+  // the observer's temporaries and states
+  assign observer_write = write_valid && write_dst >= OBS_FIRST && write_dst <= SRC_OBS_PB;
+
   // parameters of a set applied with the issue are read from the second cycle on
   assert property (@(posedge clk_i) disable iff (!rst_ni) accepted |=> !running)
   else $error("program started in the cycle after issue");
@@ -165,5 +178,21 @@ module sid_dp_checker
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !write_open)
   else $error("program finishes with a write outstanding");
+
+  // observer words fill only the slots that the program leaves empty
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(fetching && observe && main_op && !main_end && obs_op))
+  else $error("observer instruction on a slot of the program");
+
+  // one observer entry per observer job, in the cycle after done, none in other jobs
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done && observe |=> obs_valid)
+  else $error("observer job without an entry");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   obs_valid |-> $past(done) && $past(observe) && obs_axis == $past(axis))
+  else $error("observer entry outside the cycle after done of an observer job");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) observer_write |-> observe)
+  else $error("observer state or temporary written by a job without the observer");
 
 endmodule

@@ -4,7 +4,7 @@ package sid_dp_pkg;
 
   // pipeline widths
   localparam int PC_W = 9;
-  localparam int SRC_W = 6;
+  localparam int SRC_W = 7;
   localparam int EXP_W = 6;
   localparam int SHIFT_W = 8;
   localparam int FRAC_W = 26;
@@ -21,6 +21,10 @@ package sid_dp_pkg;
   localparam int RSQRT_INDEX_W = 9;
   localparam int SCRATCH_REGS = 27;
   localparam int REG_W = 5;
+  localparam int OBS_TEMPS = 16;
+  // observer states by their codes from SRC_OBS_IA: i_hat, e_hat and i_prev, alpha then beta
+  localparam int OBS_STATES = 6;
+  localparam int OBS_PC_W = 8;
   localparam int FLAG_W = 5;
   localparam int COUNT_W = 32;
 
@@ -49,77 +53,95 @@ package sid_dp_pkg;
   localparam sid_dp_pc_t PC_HYST = PC_PREPARE_SPARE + PC_W'(CHUNK_WORDS);
 
   // sources, codes below SCRATCH_REGS are scratch registers
-  localparam sid_dp_src_t SRC_ZERO = 6'd32;
-  localparam sid_dp_src_t SRC_INT_D = 6'd33;
-  localparam sid_dp_src_t SRC_INT_Q = 6'd34;
-  localparam sid_dp_src_t SRC_VLAST_D = 6'd35;
-  localparam sid_dp_src_t SRC_VLAST_Q = 6'd36;
-  localparam sid_dp_src_t SRC_SAMPLE0 = 6'd37;
-  localparam sid_dp_src_t SRC_SAMPLE1 = 6'd38;
-  localparam sid_dp_src_t SRC_SAMPLE2 = 6'd39;
-  localparam sid_dp_src_t SRC_SAMPLE3 = 6'd40;
-  localparam sid_dp_src_t SRC_SIN_PARK = 6'd41;
-  localparam sid_dp_src_t SRC_COS_PARK = 6'd42;
-  localparam sid_dp_src_t SRC_SIN_OUT = 6'd43;
-  localparam sid_dp_src_t SRC_COS_OUT = 6'd44;
-  localparam sid_dp_src_t SRC_OMEGA = 6'd45;
-  localparam sid_dp_src_t SRC_ID_REF = 6'd46;
-  localparam sid_dp_src_t SRC_IQ_REF = 6'd47;
-  localparam sid_dp_src_t SRC_VLIMIT = 6'd48;
-  localparam sid_dp_src_t SRC_VDC_MIN = 6'd49;
-  localparam sid_dp_src_t SRC_ONE = 6'd50;
-  localparam sid_dp_src_t SRC_THREE_HALVES = 6'd51;
-  localparam sid_dp_src_t SRC_TWO = 6'd52;
-  localparam sid_dp_src_t SRC_SQ_MIN = 6'd53;
-  localparam sid_dp_src_t SRC_PERIOD = 6'd54;
-  localparam sid_dp_src_t SRC_MODE_FACTOR = 6'd55;
-  localparam sid_dp_src_t SRC_ONTIME0 = 6'd56;
-  localparam sid_dp_src_t SRC_ONTIME1 = 6'd57;
-  localparam sid_dp_src_t SRC_ONTIME2 = 6'd58;
-  localparam sid_dp_src_t SRC_VPREV_D = 6'd59;
-  localparam sid_dp_src_t SRC_VPREV_Q = 6'd60;
-  localparam sid_dp_src_t SRC_SHARE = 6'd61;
+  localparam sid_dp_src_t SRC_ZERO = 7'd32;
+  localparam sid_dp_src_t SRC_INT_D = 7'd33;
+  localparam sid_dp_src_t SRC_INT_Q = 7'd34;
+  localparam sid_dp_src_t SRC_VLAST_D = 7'd35;
+  localparam sid_dp_src_t SRC_VLAST_Q = 7'd36;
+  localparam sid_dp_src_t SRC_SAMPLE0 = 7'd37;
+  localparam sid_dp_src_t SRC_SAMPLE1 = 7'd38;
+  localparam sid_dp_src_t SRC_SAMPLE2 = 7'd39;
+  localparam sid_dp_src_t SRC_SAMPLE3 = 7'd40;
+  localparam sid_dp_src_t SRC_SIN_PARK = 7'd41;
+  localparam sid_dp_src_t SRC_COS_PARK = 7'd42;
+  localparam sid_dp_src_t SRC_SIN_OUT = 7'd43;
+  localparam sid_dp_src_t SRC_COS_OUT = 7'd44;
+  localparam sid_dp_src_t SRC_OMEGA = 7'd45;
+  localparam sid_dp_src_t SRC_ID_REF = 7'd46;
+  localparam sid_dp_src_t SRC_IQ_REF = 7'd47;
+  localparam sid_dp_src_t SRC_VLIMIT = 7'd48;
+  localparam sid_dp_src_t SRC_VDC_MIN = 7'd49;
+  localparam sid_dp_src_t SRC_ONE = 7'd50;
+  localparam sid_dp_src_t SRC_THREE_HALVES = 7'd51;
+  localparam sid_dp_src_t SRC_TWO = 7'd52;
+  localparam sid_dp_src_t SRC_SQ_MIN = 7'd53;
+  localparam sid_dp_src_t SRC_PERIOD = 7'd54;
+  localparam sid_dp_src_t SRC_MODE_FACTOR = 7'd55;
+  localparam sid_dp_src_t SRC_ONTIME0 = 7'd56;
+  localparam sid_dp_src_t SRC_ONTIME1 = 7'd57;
+  localparam sid_dp_src_t SRC_ONTIME2 = 7'd58;
+  localparam sid_dp_src_t SRC_VPREV_D = 7'd59;
+  localparam sid_dp_src_t SRC_VPREV_Q = 7'd60;
+  localparam sid_dp_src_t SRC_SHARE = 7'd61;
+
+  // observer: temporaries from OBS_FIRST, states, job fields and constant addends
+  localparam sid_dp_src_t OBS_FIRST = 7'd64;
+  localparam sid_dp_src_t SRC_OBS_IA = 7'd96;
+  localparam sid_dp_src_t SRC_OBS_IB = 7'd97;
+  localparam sid_dp_src_t SRC_OBS_EA = 7'd98;
+  localparam sid_dp_src_t SRC_OBS_EB = 7'd99;
+  localparam sid_dp_src_t SRC_OBS_PA = 7'd100;
+  localparam sid_dp_src_t SRC_OBS_PB = 7'd101;
+  localparam sid_dp_src_t SRC_OMEGA_OBS = 7'd102;
+  localparam sid_dp_src_t SRC_OBS_TA = 7'd103;
+  localparam sid_dp_src_t SRC_OBS_TB = 7'd104;
+  localparam sid_dp_src_t SRC_SIXTH = 7'd105;
+  localparam sid_dp_src_t SRC_TWENTY_FOURTH = 7'd106;
+  localparam sid_dp_src_t SRC_HUNDRED_TWENTIETH = 7'd107;
+  localparam sid_dp_src_t SRC_HALF = 7'd108;
 
   // codes below COEF_WORDS name the words of the bank being prepared in a preparation job
   localparam int BANK_INDEX_W = $clog2(COEF_WORDS);
 
   // scratch registers, names on one line share a register
-  localparam sid_dp_src_t R_IA = 6'd0, R_AD = 6'd0, R_DD = 6'd0;
-  localparam sid_dp_src_t R_IB = 6'd1, R_ED = 6'd1;
-  localparam sid_dp_src_t R_IC = 6'd2, R_AQ = 6'd2;
-  localparam sid_dp_src_t R_V = 6'd3;
-  localparam sid_dp_src_t R_W = 6'd4, R_VA = 6'd4;
-  localparam sid_dp_src_t R_TA = 6'd5, R_EQ = 6'd5, R_DQ = 6'd5;
-  localparam sid_dp_src_t R_TB = 6'd6, R_QD = 6'd6;
-  localparam sid_dp_src_t R_SBC = 6'd7, R_QQ = 6'd7;
-  localparam sid_dp_src_t R_RT = 6'd8, R_SQ = 6'd8;
-  localparam sid_dp_src_t R_WLQ = 6'd9, R_VB = 6'd9;
-  localparam sid_dp_src_t R_WLD = 6'd10, R_MLD = 6'd10;
-  localparam sid_dp_src_t R_IBETA = 6'd11, R_LV = 6'd11;
-  localparam sid_dp_src_t R_IALPHA = 6'd12, R_C2V = 6'd12;
-  localparam sid_dp_src_t R_R = 6'd13;
-  localparam sid_dp_src_t R_KREF_D = 6'd14, R_K = 6'd14;
-  localparam sid_dp_src_t R_KREF_Q = 6'd15, R_MLQ = 6'd15;
-  localparam sid_dp_src_t R_LD = 6'd16, R_YA = 6'd16;
-  localparam sid_dp_src_t R_HD = 6'd17, R_YB = 6'd17;
-  localparam sid_dp_src_t R_LQ = 6'd18, R_W15 = 6'd18;
-  localparam sid_dp_src_t R_HQ = 6'd19, R_C2 = 6'd19;
-  localparam sid_dp_src_t R_KR = 6'd20;
-  localparam sid_dp_src_t R_ID = 6'd21;
-  localparam sid_dp_src_t R_IQ = 6'd22;
-  localparam sid_dp_src_t R_VD = 6'd23;
-  localparam sid_dp_src_t R_VQ = 6'd24;
-  localparam sid_dp_src_t R_ITD = 6'd25;
-  localparam sid_dp_src_t R_ITQ = 6'd26;
+  localparam sid_dp_src_t R_IA = 7'd0, R_AD = 7'd0, R_DD = 7'd0;
+  localparam sid_dp_src_t R_IB = 7'd1, R_ED = 7'd1;
+  localparam sid_dp_src_t R_IC = 7'd2, R_AQ = 7'd2;
+  localparam sid_dp_src_t R_V = 7'd3;
+  localparam sid_dp_src_t R_W = 7'd4, R_VA = 7'd4;
+  localparam sid_dp_src_t R_TA = 7'd5, R_EQ = 7'd5, R_DQ = 7'd5;
+  localparam sid_dp_src_t R_TB = 7'd6, R_QD = 7'd6;
+  localparam sid_dp_src_t R_SBC = 7'd7, R_QQ = 7'd7;
+  localparam sid_dp_src_t R_RT = 7'd8, R_SQ = 7'd8;
+  localparam sid_dp_src_t R_WLQ = 7'd9, R_VB = 7'd9;
+  localparam sid_dp_src_t R_WLD = 7'd10, R_MLD = 7'd10;
+  localparam sid_dp_src_t R_IBETA = 7'd11, R_LV = 7'd11;
+  localparam sid_dp_src_t R_IALPHA = 7'd12, R_C2V = 7'd12;
+  localparam sid_dp_src_t R_R = 7'd13;
+  localparam sid_dp_src_t R_KREF_D = 7'd14, R_K = 7'd14;
+  localparam sid_dp_src_t R_KREF_Q = 7'd15, R_MLQ = 7'd15;
+  localparam sid_dp_src_t R_LD = 7'd16, R_YA = 7'd16;
+  localparam sid_dp_src_t R_HD = 7'd17, R_YB = 7'd17;
+  localparam sid_dp_src_t R_LQ = 7'd18, R_W15 = 7'd18;
+  localparam sid_dp_src_t R_HQ = 7'd19, R_C2 = 7'd19;
+  localparam sid_dp_src_t R_KR = 7'd20;
+  localparam sid_dp_src_t R_ID = 7'd21;
+  localparam sid_dp_src_t R_IQ = 7'd22;
+  localparam sid_dp_src_t R_VD = 7'd23;
+  localparam sid_dp_src_t R_VQ = 7'd24;
+  localparam sid_dp_src_t R_ITD = 7'd25;
+  localparam sid_dp_src_t R_ITQ = 7'd26;
   // comparator-count references of the hysteresis-reference program, read at its emit
-  localparam sid_dp_src_t R_KA = 6'd23;
-  localparam sid_dp_src_t R_KB = 6'd24;
+  localparam sid_dp_src_t R_KA = 7'd23;
+  localparam sid_dp_src_t R_KB = 7'd24;
 
   // constant table, B operands
-  localparam logic [5:0] K_ONE = 6'd0;
-  localparam logic [5:0] K_TWO_THIRDS = 6'd1;
-  localparam logic [5:0] K_ONE_THIRD = 6'd2;
-  localparam logic [5:0] K_INV_SQRT3 = 6'd3;
+  localparam sid_dp_src_t K_ONE = 7'd0;
+  localparam sid_dp_src_t K_TWO_THIRDS = 7'd1;
+  localparam sid_dp_src_t K_ONE_THIRD = 7'd2;
+  localparam sid_dp_src_t K_INV_SQRT3 = 7'd3;
+  localparam sid_dp_src_t K_INV_720 = 7'd4;
+  localparam sid_dp_src_t K_INV_5040 = 7'd5;
 
   // result shifts by the format of operand A, B being a coefficient
   localparam sid_dp_shift_t SH_WIDE = -8'sd17;
@@ -174,15 +196,18 @@ package sid_dp_pkg;
     LIMIT_MAX
   } sid_dp_limit_e;
 
-  // preload = init or hold
-  typedef enum logic [2:0] {
+  // preload = init or hold; the restart and speed-sign predicates serve the observer words
+  typedef enum logic [3:0] {
     PRED_NONE,
     PRED_PRELOAD_ALT,
     PRED_PRELOAD_CZERO,
     PRED_IBASE,
     PRED_HOLD_KILL,
     PRED_HOLD_ALT,
-    PRED_FF
+    PRED_FF,
+    PRED_RESTART_KILL,
+    PRED_RESTART_ALT,
+    PRED_OMEGA_SIGN
   } sid_dp_pred_e;
 
   typedef enum logic [1:0] {
@@ -203,7 +228,7 @@ package sid_dp_pkg;
     logic op;
     sid_dp_src_t a;
     sid_dp_bsel_e b_sel;
-    logic [5:0] b_index;
+    sid_dp_src_t b_index;
     sid_dp_src_t c;
     logic neg_p;
     logic neg_c;
@@ -243,6 +268,13 @@ package sid_dp_pkg;
   localparam int COEF_INV_TS = 14;
   localparam int COEF_PSI_RTS_LQ = 15;
 
+  // observer programs of the observer ROM
+  typedef enum logic [1:0] {
+    OBS_PROG_PI,
+    OBS_PROG_DEADBEAT,
+    OBS_PROG_HYST
+  } sid_dp_obs_prog_e;
+
   // status words, offset from ST_DP_FIRST
   localparam int DP_ST_ID = 0;
   localparam int DP_ST_IQ = 1;
@@ -274,7 +306,7 @@ package sid_dp_pkg;
 
   // dst = c + a * b
   function automatic sid_dp_instr_t mac(input sid_dp_src_t dst, input sid_dp_src_t a,
-                                        input sid_dp_bsel_e b_sel, input logic [5:0] b_index,
+                                        input sid_dp_bsel_e b_sel, input sid_dp_src_t b_index,
                                         input sid_dp_src_t c, input sid_dp_shift_t shift);
     sid_dp_instr_t instr;
     instr = NOP;
@@ -290,7 +322,7 @@ package sid_dp_pkg;
 
   // dst = c - a * b
   function automatic sid_dp_instr_t msub(input sid_dp_src_t dst, input sid_dp_src_t a,
-                                         input sid_dp_bsel_e b_sel, input logic [5:0] b_index,
+                                         input sid_dp_bsel_e b_sel, input sid_dp_src_t b_index,
                                          input sid_dp_src_t c, input sid_dp_shift_t shift);
     sid_dp_instr_t instr;
     instr = mac(dst, a, b_sel, b_index, c, shift);
@@ -314,13 +346,15 @@ package sid_dp_pkg;
     return instr;
   endfunction
 
-  function automatic sid_dp_operand_t const_coef(input logic [5:0] index);
+  function automatic sid_dp_operand_t const_coef(input sid_dp_src_t index);
     sid_dp_operand_t operand;
     unique case (index)
       K_ONE: operand = '{mant: 18'sd65536, exp: 6'sd1};
       K_TWO_THIRDS: operand = '{mant: 18'sd87381, exp: 6'sd0};
       K_ONE_THIRD: operand = '{mant: 18'sd87381, exp: -6'sd1};
       K_INV_SQRT3: operand = '{mant: 18'sd75675, exp: 6'sd0};
+      K_INV_720: operand = '{mant: 18'sd93207, exp: -6'sd9};
+      K_INV_5040: operand = '{mant: 18'sd106522, exp: -6'sd12};
       default: operand = '{mant: '0, exp: '0};
     endcase
     return operand;
