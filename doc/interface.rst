@@ -2010,6 +2010,9 @@ Ports
    * - ``rec``
      - ``sid_record_if.dp``
      - one 128-bit record per control job
+   * - ``obs``
+     - ``sid_obs_if.dp``
+     - one observer entry per observer job: ``valid``, ``axis``, ``e_alpha``, ``e_beta``, ``age``
 
 Pipeline
 --------
@@ -2105,9 +2108,26 @@ The datapath latches every job field in the issue cycle. Counting the issue cycl
      - cycle 118
      - cycle 91
      - cycle 16 (no record, no STATUS update)
+   * - ``job.busy`` high, observer job
+     - cycles 1 to 119, with a re-seed 1 to 128
+     - cycles 1 to 151, with a re-seed 1 to 160
+     - cycles 1 to 118, with a re-seed 1 to 129
+     - \-
+   * - ``job.done``, ``rec.valid`` and STATUS update, observer job
+     - cycle 119, with a re-seed 128
+     - cycle 151, with a re-seed 160
+     - cycle 118, with a re-seed 129
+     - \-
+   * - ``obs.valid``, observer job
+     - cycle 120, with a re-seed 129
+     - cycle 152, with a re-seed 161
+     - cycle 119, with a re-seed 130
+     - \-
 
-``done`` pulses in the last cycle in which ``busy`` is high, so the next job can issue in the cycle
-after ``done``. An issue while ``busy`` is high is ignored. ``pm.dp_busy`` equals ``job.busy``. The
+An observer job has ``job.observe`` set, and a re-seed job also ``job.reseed`` without
+``job.restart``. A restart job takes the length without a re-seed. ``vref.valid`` comes in the same
+cycle with or without the observer. ``done`` pulses in the last cycle in which ``busy`` is high, so
+the next job can issue in the cycle after ``done``. An issue while ``busy`` is high is ignored. ``pm.dp_busy`` equals ``job.busy``. The
 parameter set is read only from cycle 2 on, so a set applied together with the job is the one used.
 The integrator and last-voltage state of the axis and the words of a coefficient bank are written at
 the latest at the end of the ``done`` cycle, before the next job can read them. A preparation job
@@ -2223,6 +2243,14 @@ by 2^15.
      - ``PRM_HYST_SCALE``
      - coefficient
      - K_h, comparator counts per per-unit current (hysteresis reference)
+   * - 28
+     - ``PRM_OBS_G1``
+     - coefficient
+     - observer current gain G1
+   * - 29
+     - ``PRM_OBS_G2``
+     - coefficient
+     - observer EMF gain G2, per-unit voltage per per-unit current
 
 Bits outside the listed fields are ignored. The control programs read the active set ``cfg.prm`` of
 the job's axis. ``PRM_MODE.ff_enable`` switches the cross-coupling feedforward of the PI law on. The
@@ -2233,11 +2261,11 @@ CFG words 48 to 55 have no fields and no effect.
 Coefficient banks
 -----------------
 
-Each axis has two banks of COEF_WORDS = 16 derived coefficient words, in coefficient format. A control
+Each axis has two banks of COEF_WORDS = 18 derived coefficient words, in coefficient format. A control
 job reads bank ``job.coef_bank`` of its axis, and a preparation chunk writes bank ``job.coef_bank`` of
 its axis, so the scheduler prepares a new set into the bank that the control jobs do not use.
 ``cfg.dp_coef[n][w]`` is word w of bank ``cfg.coef_active[n]`` of axis n, and the host reads it as
-COEF0 to COEF15. A core reset clears both banks of every axis, so every word reads zero.
+COEF0 to COEF17. A core reset clears both banks of every axis, so every word reads zero.
 
 Preparation program
 -------------------
@@ -2310,6 +2338,12 @@ x_d = Ld / (16 Ts), x_q = Lq / (16 Ts) and x_P = P / 2048, and forms 1/x_T, 1/x_
    * - 15
      - ``COEF_PSI_RTS_LQ``
      - psi R Ts / Lq
+   * - 16
+     - ``COEF_OBS_SALIENCY``
+     - c = (Ld - Lq) Ts / Ld
+   * - 17
+     - ``COEF_OBS_WTS``
+     - W Ts
 
 The values are those of the parameter words (R, Ld, Lq, psi, Ts as coefficients, P and the sample mode
 of ``PRM_MODE``) in exact arithmetic. Words 2 and 3 are the gains rounded to 18-bit mantissas, and
@@ -2325,6 +2359,10 @@ These bounds hold inside these ranges: 2^-9 <= Ts < 2, 1/2 <= Ld / Ts < 512, 1/2
 Ld < 16, Lq < 16, 0 <= R < 8, R Ts / Ld < 8, R Ts / Lq < 8, 0 <= psi < 8, and 64 <= P. Outside them the words saturate or lose precision, and the
 program still completes with well-formed words. A set made for the PI law alone, with R, Ld, Lq, psi or
 Ts left zero, therefore gives words that only the deadbeat program would use.
+
+Word 16 is within 2^-16 relative or 2^-24 absolute, whichever is larger, while \|c\| < 32. Word 17 is
+within 2^-16 relative while 2^7 <= W Ts < 2^22. Outside these ranges the words saturate or lose
+precision and stay well formed. Word 17 holds W Ts for the host and is not read by the programs.
 
 PI law
 ------
@@ -2541,6 +2579,47 @@ range. i_d, i_q, vd, vq, v_alpha and v_beta are within 2 LSB of Q1.15 of the mod
 64 <= P and t_k <= N and L V >= 1/8, while w, w Ld, w Lq, w psi, each product of step 8 and the partial
 sums of u_d and u_q stay inside (-32, 32) per unit, and u_d^2 + u_q^2 below 512. P is V m_d and V m_q
 from the unrounded m_d and m_q, within 2^-16 relative or 2^-24 absolute, whichever is larger.
+
+Observer segment
+----------------
+
+A control job with ``job.observe`` set runs the observer of its axis (see Sensorless observer) beside
+its program. The observer words take the issue slots that the program leaves empty, and the words
+that do not fit follow the program's last word. The program's results, ``vref`` and their cycles are
+those of the same job without the observer, and the record and STATUS update come with the longer
+job's ``done``. A job without ``job.observe`` runs as before and neither reads nor writes the observer
+states. The observer fields of the job are latched in the issue cycle.
+
+Each axis holds i_hat, e_hat and i_prev (alpha, beta), signed 32 bits with 26 fraction bits, reset to
+zero by a core reset. ``job.restart`` in an observer job clears them before they are read. The segment
+forms the steps of the Sensorless observer section in this equal form, with a = Ts / Ld (word 0),
+c (word 16), 1/N (word 13) and V the guarded DC link:
+
+* i[k]: under PI, the Clarke currents less the correction formed from U, P, words 0 and 1 and s,
+  turned by the Park pair. Under deadbeat, the program's corrected i_d and i_q turned back by the Park
+  pair in exact parts. Under the hysteresis reference, the Clarke currents.
+* v = V (c2 T_alpha, c3 T_beta) / N, with T_alpha = 2 t_0 - t_1 - t_2 and T_beta = t_1 - t_2 formed
+  exactly at issue.
+* w_obs = W omega_obs and phi = w_obs Ts at 32 bits, from the parameter words.
+* i_pred = i_hat + a (v - e_hat - R i_hat) + w_obs c J i_prev.
+* Rot(phi) e = e + (C - 1) e + S J e, with the series in Horner form.
+* A re-seed takes \|e_hat\| from one Newton-Raphson step of the inverse square root.
+
+``obs.valid`` pulses in the cycle after ``done``, because the last state write lands in the ``done``
+cycle. ``age`` is ``job.age`` plus the cycles from the issue to ``valid``, saturating at 65535. The
+fields hold their values between entries.
+
+i_hat, e_hat and i_prev are within 2 LSB of Q1.15 of a double-precision model fed the same inputs,
+the design's states, U and P, the parameter words' exact values and 1/N exact, when the bank holds the
+prepared words of the active set inside the ranges of the preparation program and of words 16 and 17,
+0 <= G1 <= 1 and G2 Ts / Ld <= 1/2, \|phi\| <= 0.7, \|w_obs\| <= 3 and \|w_obs (Ld - Lq)\| \|i_prev\| <= 2,
+\|i_hat\| <= 2, \|i_prev\| and \|i[k]\| <= 1.4, \|e_hat\| <= 2.5, \|U - P\| <= 2.5, and the on-times
+are at most N. G2 multiplies the error of the prediction, mostly the rounding of words 0, 13 and 16,
+which is why G2 Ts / Ld is bounded.
+
+The observer needs 36 to 44 instructions (45 to 53 with a re-seed), against 26, 16 and 19 idle issue
+slots before the report of the PI, deadbeat and hysteresis-reference programs, so an observer job is
+27 to 42 cycles longer than the same law's job with a sensor.
 
 Outputs
 -------
