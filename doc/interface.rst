@@ -5057,7 +5057,7 @@ Observer segment
 ----------------
 
 A control job of a sensorless axis (``job.observe`` set) runs the observer in its program, on the
-values the program already forms, with T = Ts, a = Ts / Ld (bank word 0), b = R Ts / Ld (bank word 6),
+values the program already forms, with T = Ts, a = Ts / Ld (bank word 0), b = R Ts / Ld,
 c = (Ld - Lq) Ts / Ld (bank word 16) and the gains G1 and G2 (``PRM_OBS_G1`` and ``PRM_OBS_G2``) of
 the active set:
 
@@ -5074,8 +5074,8 @@ the active set:
    on-times t_j = ``job.ontime_obs[j]``: d_j = t_j / N (1 / N is bank word 13) and
    v = V (c1 d_0 - c2 (d_1 + d_2), c3 (d_1 - d_2)), with V the guarded DC-link voltage of the job
    and the Clarke constants of PI step 3.
-3. Turn of one interval: phi = w_obs T = (W Ts) omega_obs, with W Ts bank word 17 and omega_obs =
-   ``job.omega_obs`` / 2^40 turns per cycle.
+3. Turn of one interval: phi = w_obs T, with w_obs = W omega_obs from ``PRM_WSCALE``, omega_obs =
+   ``job.omega_obs`` / 2^40 turns per cycle, and T = ``PRM_TS``.
 4. Prediction: i_pred = i_hat + a (v - e_hat) - b i_hat + (phi / Ts) c J i_prev, which is
    i_hat + (T / Ld) (v - R i_hat + w_obs (Ld - Lq) J i_prev - e_hat).
 5. Correction, with the innovation d = i[k] - i_pred: i_hat = i_pred + G1 d and
