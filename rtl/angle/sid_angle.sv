@@ -11,7 +11,8 @@ module sid_angle
     sid_event_if.angle events,
     sid_angle_if.angle angle,
     sid_fault_if.angle fault,
-    sid_res_if.angle res
+    sid_res_if.angle res,
+    sid_pm_if.unit pm
 );
 
   localparam int CPR_W = 24;
@@ -28,6 +29,7 @@ module sid_angle
   localparam int SPEED_STEPS = 48;
   localparam int EINC_STEPS = 56;
   localparam int MAX_SHIFT = 5;
+  localparam int FINE_W = ANGLE_W + 8;
 
   // configuration words
   localparam int ENC_CPR = CFG_ENC_FIRST + 0;
@@ -69,7 +71,18 @@ module sid_angle
   sid_word_t encoder_status[NUM_AXES][ST_ENC_WORDS];
   sid_angle_t resolver_theta[NUM_AXES];
   sid_omega_t resolver_omega[NUM_AXES];
+  logic [NUM_AXES-1:0] resolver_valid;
   logic [NUM_AXES-1:0] resolver_fault;
+  logic [NUM_AXES-1:0] resolver_source;
+  sid_angle_t resolver_offset[NUM_AXES];
+  logic [FINE_W-1:0] observer_angle[NUM_AXES];
+  logic [NUM_AXES-1:0] observer_taken;
+  logic [NUM_AXES-1:0] observer_run;
+  sid_angle_t sensorless_theta[NUM_AXES];
+  sid_omega_t sensorless_omega[NUM_AXES];
+  logic [NUM_AXES-1:0] sensorless_valid;
+  logic [NUM_AXES-1:0] sensorless_lost;
+  logic [NUM_AXES-1:0] sensorless_active;
   logic [POLE_W-1:0] pole_pairs[NUM_AXES];
   sid_angle_t angle_offset[NUM_AXES];
   sid_angle_t theta[NUM_AXES];
@@ -135,36 +148,90 @@ module sid_angle
     assign advance[n] = cfg.cfg[n][ENC_ADVANCE][CYCLES_W-1:0];
   end
 
-  // resolver source
+  // resolver source and observer slots; SENSORLESS takes precedence over RES_SOURCE
+  always_comb begin
+    for (int n = 0; n < NUM_AXES; n++) begin
+      resolver_source[n] = cfg.res_source[n] && !cfg.sensorless[n];
+      resolver_offset[n] = cfg.sensorless[n] ? '0 : angle_offset[n];
+    end
+  end
+
   sid_angle_resolver #(
       .POLE_W(POLE_W)
   ) u_resolver (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .source_i(cfg.res_source),
+      .source_i(resolver_source),
       .select_i(cfg.res_select),
       .on_i(cfg.res_on),
       .pole_pairs_i(pole_pairs),
-      .offset_i(angle_offset),
+      .offset_i(resolver_offset),
+      .observe_i(cfg.sensorless),
+      .run_i(observer_run),
       .res(res),
       .theta_o(resolver_theta),
+      .angle_o(observer_angle),
       .omega_o(resolver_omega),
-      .valid_o(angle.valid),
+      .valid_o(resolver_valid),
+      .taken_o(observer_taken),
       .fault_o(resolver_fault)
   );
 
-  // The resolver angle already stands for its own cycle, so its axes take no pin latency.
+  // sensorless source
+  assign sensorless_active = cfg.sensorless & cfg.axis_enable & ~{NUM_AXES{pm.parked}};
+
+  for (genvar n = 0; n < NUM_AXES; n++) begin : g_sensorless
+    sid_angle_sensorless #(
+        .FINE_W(FINE_W)
+    ) u_sensorless (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .observe_i(cfg.sensorless[n]),
+        .active_i(sensorless_active[n]),
+        .rearm_i(cfg.rearm[n]),
+        .sample_event_i(events.sample_event[n]),
+        .cfg_i(cfg.sl_cfg[n]),
+        .slot_valid_i(res.obs_valid[n]),
+        .taken_i(observer_taken[n]),
+        .observer_i(observer_angle[n]),
+        .observer_omega_i(resolver_omega[n]),
+        .run_o(observer_run[n]),
+        .theta_o(sensorless_theta[n]),
+        .omega_o(sensorless_omega[n]),
+        .valid_o(sensorless_valid[n]),
+        .lost_o(sensorless_lost[n]),
+        .evt_mode_o(cfg.evt_sl_mode[n]),
+        .evt_lost_o(cfg.evt_sl_lost[n]),
+        .status_o(cfg.sl_status[n])
+    );
+  end
+
+  assign res.obs_run = observer_run;
+
+  // The resolver and observer angles already stand for their own cycle, so their axes take no pin
+  // latency.
   always_comb begin
     for (int n = 0; n < NUM_AXES; n++) begin
       cfg.enc_status[n] = encoder_status[n];
-      if (cfg.res_source[n]) begin
+      angle.omega_obs[n] = cfg.sensorless[n] ? resolver_omega[n] : '0;
+      angle.valid[n] = resolver_valid[n];
+      if (cfg.sensorless[n]) begin
+        theta[n] = sensorless_theta[n];
+        omega[n] = sensorless_omega[n];
+        latency[n] = '0;
+        angle.valid[n] = sensorless_valid[n];
+        fault.encoder[n] = sensorless_lost[n];
+        cfg.enc_status[n][ST_THETA] = sensorless_theta[n];
+        cfg.enc_status[n][ST_OMEGA] = $unsigned(sensorless_omega[n]);
+        cfg.enc_status[n][ST_FLAGS][FLAG_READY] = sensorless_valid[n];
+      end else if (cfg.res_source[n]) begin
         theta[n] = resolver_theta[n];
         omega[n] = resolver_omega[n];
         latency[n] = '0;
         fault.encoder[n] = resolver_fault[n];
         cfg.enc_status[n][ST_THETA] = resolver_theta[n];
         cfg.enc_status[n][ST_OMEGA] = $unsigned(resolver_omega[n]);
-        cfg.enc_status[n][ST_FLAGS][FLAG_READY] = angle.valid[n];
+        cfg.enc_status[n][ST_FLAGS][FLAG_READY] = resolver_valid[n];
         cfg.enc_status[n][ST_FLAGS][FLAG_CFG_ERROR] = (pole_pairs[n] == '0);
       end else begin
         theta[n] = encoder_theta[n];

@@ -63,6 +63,7 @@ bind sid_angle_resolver sid_angle_resolver_checker #(
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .source(source_i),
+    .observe(observe_i),
     .select(select_i),
     .on(on_i),
     .pole_pairs(pole_pairs_i),
@@ -74,4 +75,20 @@ bind sid_angle_resolver sid_angle_resolver_checker #(
     .theta(theta_o),
     .omega(omega_q),
     .valid(valid_q)
+);
+
+bind sid_angle_sensorless sid_angle_sensorless_checker u_sid_angle_sensorless_checker (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .active(active_i),
+    .rearm(rearm_i),
+    .sample_event(sample_event_i),
+    .mode(mode_q),
+    .run(run_q),
+    .valid(valid_o),
+    .lost(lost_q),
+    .evt_mode(evt_mode_o),
+    .evt_lost(evt_lost_o),
+    .offset(offset_q),
+    .forced_omega(forced_omega_q)
 );

@@ -13,13 +13,19 @@ module sid_angle_resolver
     input logic [POLE_W-1:0] pole_pairs_i[NUM_AXES],
     input sid_angle_t offset_i[NUM_AXES],
 
+    // sensorless axes and their running observer slots
+    input logic [NUM_AXES-1:0] observe_i,
+    input logic [NUM_AXES-1:0] run_i,
+
     // tracking updates and resolver state
     sid_res_if.angle res,
 
     // electrical angle, speed, valid and fault per axis
     output sid_angle_t theta_o[NUM_AXES],
+    output logic [ANGLE_W+7:0] angle_o[NUM_AXES],
     output sid_omega_t omega_o[NUM_AXES],
     output logic [NUM_AXES-1:0] valid_o,
+    output logic [NUM_AXES-1:0] taken_o,
     output logic [NUM_AXES-1:0] fault_o
 );
 
@@ -35,6 +41,7 @@ module sid_angle_resolver
 
   // selection per axis
   logic [RES_W-1:0] select_q[NUM_AXES];
+  logic [NUM_AXES-1:0] observe_q;
   logic [NUM_AXES-1:0] clear;
   logic [NUM_AXES-1:0] hit;
 
@@ -43,19 +50,28 @@ module sid_angle_resolver
       for (int n = 0; n < NUM_AXES; n++) begin
         select_q[n] <= '0;
       end
+      observe_q <= '0;
     end else begin
-      select_q <= select_i;
+      select_q  <= select_i;
+      observe_q <= observe_i;
     end
   end
 
   // An axis is cleared while it takes no resolver angle, when its selection changes, and while its
   // resolver is off or shows a fault level. Every fault restarts the acquisition, so the angle
-  // waits at OFFSET for the first update after it.
+  // waits at OFFSET for the first update after it. A sensorless axis is cleared while its observer
+  // slot is held restarted, and either kind when the axis changes between them.
   always_comb begin
     for (int n = 0; n < NUM_AXES; n++) begin
-      clear[n] = !source_i[n] || (select_i[n] != select_q[n]) || !on_i[select_i[n]] ||
-          res.fault[select_i[n]];
-      hit[n] = source_i[n] && (select_i[n] == res.update_res);
+      if (observe_i[n]) begin
+        clear[n] = !run_i[n] || !observe_q[n];
+        hit[n] = res.update_obs && run_i[n] &&
+            (res.update_res[AXIS_W-1:0] == AXIS_W'(unsigned'(n)));
+      end else begin
+        clear[n] = !source_i[n] || observe_q[n] || (select_i[n] != select_q[n]) ||
+            !on_i[select_i[n]] || res.fault[select_i[n]];
+        hit[n] = source_i[n] && !res.update_obs && (select_i[n] == res.update_res);
+      end
     end
   end
 
@@ -70,7 +86,7 @@ module sid_angle_resolver
         capture_axis = AXIS_W'(unsigned'(n));
       end
     end
-    capture = res.update_valid && (|hit) && on_i[res.update_res];
+    capture = res.update_valid && (|hit) && (res.update_obs || on_i[res.update_res]);
   end
 
   // pole pairs times angle and speed as carry-save pairs, ahead of the capture register
@@ -80,7 +96,9 @@ module sid_angle_resolver
   logic [ACCUMULATOR_W-1:0] speed_sum;
   logic [ACCUMULATOR_W-1:0] speed_carry;
 
-  assign pole_factor = $signed({1'b0, pole_pairs_i[capture_axis]});
+  assign pole_factor = observe_i[capture_axis] ? POLE_FACTOR_W'(1) : $signed(
+      {1'b0, pole_pairs_i[capture_axis]}
+  );
 
   sid_angle_multiplier #(
       .A_W  (ANGLE_W),
@@ -208,6 +226,10 @@ module sid_angle_resolver
   sid_omega_t travel_speed_q;
   logic [ACCUMULATOR_W-1:0] travel_sum_q;
   logic [ACCUMULATOR_W-1:0] travel_carry_q;
+  logic [1:0] quarter;
+
+  // the observer angle trails the back EMF by a quarter turn in the direction of rotation
+  assign quarter = !observe_i[speed_axis_q] ? 2'b00 : speed_q[OMEGA_W-1] ? 2'b01 : 2'b11;
 
   sid_angle_multiplier #(
       .A_W  (OMEGA_W),
@@ -231,7 +253,7 @@ module sid_angle_resolver
   always_ff @(posedge clk_i) begin
     if (speed_valid_q) begin
       travel_axis_q  <= speed_axis_q;
-      travel_base_q  <= base_q;
+      travel_base_q  <= {base_q[ANGLE_W-1-:2] + quarter, base_q[ANGLE_W-3:0]};
       travel_speed_q <= speed_q;
       travel_sum_q   <= travel_sum;
       travel_carry_q <= travel_carry;
@@ -344,10 +366,12 @@ module sid_angle_resolver
     end
 
     assign theta_o[n] = angle_q[n][ACCUMULATOR_W-1-:ANGLE_W];
+    assign angle_o[n] = angle_q[n];
     assign fault_o[n] = res.fault[select_i[n]] && on_i[select_i[n]];
   end
 
   assign omega_o = omega_q;
   assign valid_o = valid_q;
+  assign taken_o = taken_q;
 
 endmodule

@@ -6,6 +6,7 @@ module sid_angle_resolver_checker
     input logic clk_i,
     input logic rst_ni,
     input logic [NUM_AXES-1:0] source,
+    input logic [NUM_AXES-1:0] observe,
     input logic [RES_W-1:0] select[NUM_AXES],
     input logic [NUM_RES-1:0] on,
     input logic [POLE_W-1:0] pole_pairs[NUM_AXES],
@@ -39,16 +40,18 @@ module sid_angle_resolver_checker
   // history for the properties; $past of an unpacked array element does not build in Verilator
   logic [1:0] reset_history;
   logic [NUM_AXES-1:0] source_before;
+  logic [NUM_AXES-1:0] observe_before;
   logic [NUM_AXES-1:0] ready_before;
   logic [NUM_AXES-1:0] steady_before;
   logic [NUM_AXES-1:0] offset_kept;
 
   always_ff @(posedge clk_i) begin
-    reset_history <= {reset_history[0], rst_ni};
-    theta_before  <= theta;
-    source_before <= source;
-    ready_before  <= resolver_ready;
-    steady_before <= steady;
+    reset_history  <= {reset_history[0], rst_ni};
+    theta_before   <= theta;
+    source_before  <= source;
+    observe_before <= observe;
+    ready_before   <= resolver_ready;
+    steady_before  <= steady;
     for (int n = 0; n < NUM_AXES; n++) begin
       offset_kept[n] <= (offset_step[n] == '0);
     end
@@ -67,9 +70,10 @@ module sid_angle_resolver_checker
     assert property (@(posedge clk_i) disable iff (!rst_ni) omega[n] != OMEGA_LOW)
     else $error("axis %0d: speed outside the symmetric range", n);
 
-    // between updates the angle advances by the speed in every cycle
+    // between updates the angle of a resolver or observer slot advances by the speed in every cycle
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        (reset_history == '1) && source_before[n] && steady_before[n] && offset_kept[n]
+        (reset_history == '1) && (source_before[n] || observe_before[n]) && steady_before[n] &&
+        offset_kept[n]
         |-> (step[n] == whole[n]) || (step[n] == whole[n] + 1'b1))
     else $error("axis %0d: resolver angle did not advance by its speed", n);
   end

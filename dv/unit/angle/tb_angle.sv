@@ -39,6 +39,7 @@ module tb_angle;
   sid_angle_if angle ();
   sid_fault_if fault ();
   sid_res_if res ();
+  sid_pm_if pm ();
 
   initial begin
     clk = 1'b0;
@@ -56,7 +57,8 @@ module tb_angle;
       .events(events.angle),
       .angle(angle.angle),
       .fault(fault.angle),
-      .res(res.angle)
+      .res(res.angle),
+      .pm(pm.unit)
   );
 
   assign angle.req_ready = ready;
@@ -290,7 +292,7 @@ module tb_angle;
 
   // a resolver angle stands for its own cycle
   function automatic longint pin_latency(input int n);
-    return cfg.res_source[n] ? 0 : longint'(glitch[n] + 7);
+    return (cfg.res_source[n] || cfg.sensorless[n]) ? 0 : longint'(glitch[n] + 7);
   endfunction
 
   function automatic longint project(input longint theta, input longint omega,
@@ -1412,6 +1414,10 @@ module tb_angle;
     wait_cycles(10);
   endtask
 
+  `include "tb_angle_sensorless.svh"
+
+  string test_name;
+
   initial begin
     errors = 0;
     cycle = 0;
@@ -1435,6 +1441,13 @@ module tb_angle;
     res.update_age = '0;
     res.angle_valid = '0;
     res.fault = '0;
+    res.update_obs = 1'b0;
+    res.obs_valid = '0;
+    cfg.sensorless = '0;
+    cfg.rearm = '0;
+    pm.parked = 1'b0;
+    sl_gen = 1'b0;
+    sl_checks = 0;
     for (int n = 0; n < NUM_AXES; n++) begin
       cfg.angle_src[n] = ANGLE_ENCODER;
       cfg.res_source[n] = 1'b0;
@@ -1460,11 +1473,29 @@ module tb_angle;
       park_waiting[n] = 1'b0;
       out_waiting[n] = 1'b0;
       window_edges[n] = -1;
+      for (int word = 0; word < SL_CFG_WORDS; word++) cfg.sl_cfg[n][word] = '0;
+      sl_reset_model(n);
+      sl_model_entries[n] = 0;
+      valid_want[n] = 1'b0;
+      run_low_before[n] = 1'b1;
+      slot_fail[n] = 1'b0;
+      dut_mode_before[n] = MODE_OFF;
     end
     rst_n = 1'b0;
     wait_cycles(5);
     rst_n = 1'b1;
     wait_cycles(300);
+
+    if ($value$plusargs("test=%s", test_name)) begin
+      run_sensorless(test_name);
+      if (errors == 0 && sl_checks > 10000) begin
+        $display("TEST PASSED tb_angle %s", test_name);
+      end else begin
+        $error("%0d errors", errors);
+        $display("TEST FAILED tb_angle %s", test_name);
+      end
+      $finish;
+    end
 
     test_divider();
     test_max_speed(0, 0);
@@ -1484,6 +1515,7 @@ module tb_angle;
 
     $display("position checks %0d, requests checked %0d", position_checks, requests_checked);
     $display("resolver angle checks %0d, wraps %0d", res_checks, res_wraps);
+    $display("sensorless checks %0d", sl_checks);
     $display("largest error in counts: theta %0.3f, requested angles %0.3f", theta_error_max,
              true_error_max);
     if (errors == 0 && position_checks > 5000 && requests_checked > 300 && res_checks > 20000) begin
