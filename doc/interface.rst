@@ -5186,71 +5186,173 @@ disable clears every slot although the resolver domain is then gated.
 Sensorless source in the angle unit
 -----------------------------------
 
-Each sensorless axis has a mode, which changes only in the cycle of a ``sample_event`` of the axis,
-the vertex of a sample, except for the changes to OFF and the restarts listed below. Every speed
-test compares magnitudes.
+A motor axis with AX_CTRL.SENSORLESS takes its angle from observer slot n of the resolver unit.
+Each such axis has a mode machine that starts the motor on a forced angle, hands over to the
+observer angle once the slot tracks at speed, and falls back or stops when the slot cannot be
+trusted. RES_SOURCE, ANGLE_SRC, POLE_PAIRS and OFFSET are ignored on a sensorless axis, and its
+encoder tracking continues.
+
+.. list-table:: ``sid_angle``, ports added or extended
+   :header-rows: 1
+
+   * - port
+     - modport
+     - use
+   * - ``cfg``
+     - ``sid_cfg_if.angle``
+     - also ``sensorless``, ``sl_cfg`` and ``rearm``; drives ``sl_status``, ``evt_sl_mode`` and
+       ``evt_sl_lost``
+   * - ``res``
+     - ``sid_res_if.angle``
+     - also ``update_obs`` and ``obs_valid``; drives ``obs_run``
+   * - ``angle``
+     - ``sid_angle_if.angle``
+     - also drives ``omega_obs``
+   * - ``pm``
+     - ``sid_pm_if.unit``
+     - ``parked``
+
+All rules below count ``clk_i`` cycles. The mode is a register: a decision taken from the values
+of cycle t shows from cycle t + 1. The axis is *active* in a cycle when SENSORLESS, ENABLE
+(``cfg.axis_enable[n]``) and not ``pm.parked`` hold in it.
+
+Modes
+~~~~~
 
 .. list-table::
    :header-rows: 1
 
    * - mode
-     - angle and speed in use
-     - leaves when
-   * - OFF
-     - none, the angle is not valid
-     - the axis is sensorless, enabled and the block not parked: FORCED, with alignment
-   * - FORCED
-     - the forced angle theta_f and speed omega_f
-     - the slot is valid and \|w_obs\| >= HANDOVER: OBSERVER. The start time-out expires: LOST
-   * - OBSERVER
-     - theta_obs plus the offset, and w_obs
-     - \|w_obs\| < LOW: FORCED, from the angle and speed in use. Else, the slot not valid: LOST
-   * - LOST
-     - none, the angle is not valid
-     - a re-arm: FORCED, with alignment
+     - angle in use, speed in use
+     - ``angle.valid[n]``
+     - ``res.obs_run[n]``
+   * - SL_OFF (0)
+     - 0, 0
+     - 0
+     - 0
+   * - SL_FORCED (1)
+     - theta_f, omega_f
+     - 1
+     - 1, except the first cycle after an entry with restart
+   * - SL_OBSERVER (2)
+     - theta_obs + OFFSET mod 2^32, w_obs
+     - 1
+     - 1
+   * - SL_LOST (3)
+     - 0, 0
+     - 0
+     - 0
 
-Every mode goes to OFF when the axis is disabled, is no longer sensorless or the block parks. A
-re-arm (``cfg.rearm[n]``) of a sensorless axis that is enabled and not parked restarts it in FORCED
-with alignment from any mode.
+In every cycle the first rule that applies gives the next mode:
 
-**FORCED.** On an entry with alignment theta_f takes ALIGN_ANGLE x 2^16, omega_f is 0, the start
-time-out count is cleared, and omega_f stays 0 for ALIGN_SAMPLES sample events. After that, at each
-sample event omega_f moves toward TARGET by at most ACCEL, and reaches TARGET when it is within ACCEL
-of it. TARGET is taken at each sample event, so it can be changed while running. On an entry from
-OBSERVER theta_f and omega_f take the angle and speed in use and there is no alignment. theta_f is
-kept as a 40-bit angle and advances by omega_f in every cycle. At each sample event in FORCED with
-\|omega_f\| >= HANDOVER the start time-out count advances, and when it reaches TIMEOUT (not 0) the axis
-enters LOST.
+#. The axis is not active: SL_OFF.
+#. The mode is SL_OFF, or ``cfg.rearm[n]`` is 1: SL_FORCED with restart.
+#. ``events.sample_event[n]`` in SL_FORCED, during the alignment or after it: SL_OBSERVER when
+   SLOT_VALID is 1 and \|w_obs\| >= HANDOVER; otherwise SL_LOST with LOST_CAUSE 1 (time-out) when
+   TIMEOUT is not 0 and the time-out count after this event is at least TIMEOUT; otherwise no
+   change.
+#. ``events.sample_event[n]`` in SL_OBSERVER: SL_FORCED when \|w_obs\| < LOW; otherwise SL_LOST
+   with LOST_CAUSE 2 (loss) when SLOT_VALID is 0; otherwise no change.
 
-**Handover.** At a sample event in FORCED at which the slot is valid and \|w_obs\| >= HANDOVER, the
-axis enters OBSERVER and the offset takes theta_f - theta_obs of that cycle, so the angle in use does
-not jump. In OBSERVER the offset moves toward zero by at most STEP at each sample event. A slot
-restart clears VALID, so a handover needs validity earned since the last restart. A rotor that
-already spins is caught when the axis is enabled with zero current references and TARGET 0.
+The mode therefore changes only at sample events, except for the enable, the disable, park, the
+re-arm and the core reset. A re-arm restarts the axis from any mode, SL_FORCED included. A slot
+that already tracks a turning rotor can take over during the alignment, so a re-arm at speed needs
+no alignment once the slot is valid again. Every speed comparison uses the magnitude of the speed,
+and the limits are unsigned.
 
-**Observer angle.** For an update of slot n in cycle u with angle theta', speed omega' and age a, the
-stamp is ts = u - a and the slot angle theta_s(t) = theta' + floor(omega' (t - ts) / 2^8), kept as a
-40-bit angle that advances by omega' in every cycle until the next update. The rotor angle is
-theta_obs = theta_s - 2^30 for omega' >= 0 and theta_s + 2^30 for omega' < 0 (a quarter turn).
-w_obs is omega' of the last update, and 0 after a slot restart. The vertex and output angles are
-formed from the angle and speed in use as for a resolver source.
+Forced angle
+~~~~~~~~~~~~
 
-**Slot restarts.** ``res.obs_run[n]`` is low in OFF and LOST and for one cycle at every entry into
-FORCED with alignment, so every start from OFF, every re-arm and every exit from LOST restarts the
-slot.
+The forced angle theta_f is a 40-bit angle in units of 2^-40 turn, and omega_f a signed speed in
+2^-40 turn per cycle. In every cycle theta_f advances by omega_f, in every mode, unless one of the
+loads below applies. SL_FORCED_ANGLE and the angle in use show theta_f / 2^8.
 
-``angle.valid[n]`` of a sensorless axis is 1 in FORCED and OBSERVER and 0 in OFF and LOST.
-``angle.omega[n]`` is the speed in use, and ``angle.omega_obs[n]`` is w_obs.
+A restart (entry into SL_FORCED from SL_OFF or by a re-arm) sets theta_f = ALIGN_ANGLE x 2^24,
+omega_f = 0 and OFFSET = 0, clears the alignment count, the time-out count and LOST_CAUSE, and
+holds ``res.obs_run[n]`` low in the first cycle of SL_FORCED. ALIGN_ANGLE is read in the restart
+cycle.
 
-**Position-sensor fault.** ``fault.encoder[n]`` of a sensorless axis pulses for one cycle at every
-entry into LOST, whether by the start time-out or by a loss, and nothing else reaches it. Protection
-latches CAUSE_ENCODER with its enable and scope, so one loss raises exactly one cause. A re-arm clears
-the cause and restarts the axis in FORCED. In LOST the scheduler issues no job, and the gates are
-all-off whether or not the cause is enabled.
+The first ALIGN_SAMPLES sample events in SL_FORCED after a restart that do not hand over hold the
+alignment: each adds one to the alignment count and leaves omega_f at 0. The sample event at which
+the count is at least ALIGN_SAMPLES ends the alignment, and so does a handover. ALIGN_SAMPLES is read
+at each sample event, so lowering it during the alignment ends the alignment at the next event.
+ALIGNING reads 1 in SL_FORCED from a restart up to the end of the alignment, also when ALIGN_SAMPLES
+is 0.
 
-**Events.** ``cfg.evt_sl_mode[n]`` pulses in the cycle after every change of the mode, and
-``cfg.evt_sl_lost[n]`` in the cycle after every entry into LOST. The host sets AX_IRQ_STATUS bits 6
-(SL_MODE) and 7 (SL_LOST) from them.
+A sample event in SL_FORCED that ends the alignment or comes after it, and does not hand over,
+makes one ramp step of omega_f toward the target T = SL_TARGET (signed, read at the event):
+
+   omega_f' = T if \|T - omega_f\| <= ACCEL, else omega_f + ACCEL if T > omega_f, else omega_f - ACCEL
+
+The step is made also at the event of a time-out. TARGET and ACCEL can be written while the axis
+runs.
+
+Start time-out: at every sample event in SL_FORCED, the alignment and the handover event included,
+the count C becomes min(C + f, 65535), with f = 1 when \|omega_f\| >= HANDOVER for the omega_f of
+that cycle and f = 0 otherwise. The count is kept through SL_OBSERVER and a return to SL_FORCED. It
+is cleared by a restart, in every cycle in which the axis is not active, and by a core reset.
+SL_STATE[31:16] shows it.
+
+Observer angle
+~~~~~~~~~~~~~~
+
+An update on ``res.update_valid`` with ``res.update_obs`` = 1 in cycle u is of slot
+s = ``update_res[1:0]``. Axis s takes it when SENSORLESS[s] is 1 and ``res.obs_run[s]`` is 1 in
+cycle u, and shows it from cycle u + 4 unless ``res.obs_run[s]`` is low in any of cycles u + 1 to
+u + 3, which drops it. With angle theta', speed omega' and age a of the update, and
+omega_s = omega' (-2^31 taken as -(2^31 - 1)), the 40-bit observer angle from cycle u + 4 until the
+next update shown is
+
+   A(t) = theta' x 2^8 + omega_s x (t - u + a) - 2^38 x sgn   (mod 2^40),   sgn = +1 for omega_s >= 0, -1 for omega_s < 0
+
+and theta_obs = floor(A / 2^8), w_obs = omega_s. The quarter turn makes theta_obs the d-axis angle
+of a back EMF that leads it in the direction of rotation. ``res.obs_run[s]`` low in cycle c is a
+slot restart: from cycle c + 1 the axis holds no update, A = 0 and w_obs = 0, until the next update
+taken is shown. ``angle.omega_obs[n]`` is w_obs while SENSORLESS[n] is 1 and 0 otherwise.
+
+SLOT_VALID = ``res.obs_valid[n]`` and ``res.obs_run[n]`` and the axis shows an update taken since
+its last slot restart. The last two terms keep a VALID left over from before a restart, or a VALID
+that rises before its update has landed, from handing over on a stale observer angle.
+
+Handover and return
+~~~~~~~~~~~~~~~~~~~
+
+At the handover in cycle t the offset is set to OFFSET = theta_f - theta_obs (mod 2^32, read as a
+signed number), both of cycle t, so the angle in use moves on from theta_f without a jump. At every
+later sample event that keeps the mode in SL_OBSERVER, OFFSET moves toward 0 by at most STEP:
+OFFSET' = max(OFFSET - STEP, 0) for OFFSET >= 0 and min(OFFSET + STEP, 0) for OFFSET < 0. A return
+to SL_FORCED, an entry into SL_LOST and a restart clear OFFSET; otherwise it holds (also in SL_OFF
+entered from SL_OBSERVER).
+
+On a return to SL_FORCED in cycle t the forced angle continues from the angle in use:
+theta_f(t + 1) = A(t) + OFFSET(t) x 2^8 + w_obs(t) (mod 2^40) and omega_f(t + 1) = w_obs(t). A
+return repeats no alignment and keeps the time-out count and the running slot, so the axis hands
+over again at the next sample event with SLOT_VALID and \|w_obs\| >= HANDOVER. An entry into
+SL_LOST or SL_OFF loads neither theta_f nor omega_f: theta_f goes on advancing by omega_f until the
+next restart, although neither is in use.
+
+Outputs
+~~~~~~~
+
+``angle.valid[n]`` of a sensorless axis is 1 in SL_FORCED and SL_OBSERVER, and ``angle.omega[n]``
+is the speed in use. Angle and speed in use are 0 in SL_OFF and SL_LOST. The vertex and output
+angles are formed from the angle and speed in use with L = 0, as for a resolver source. ENC_THETA, ENC_OMEGA and ENC_FLAGS.READY show the angle in use, the
+speed in use and ``angle.valid[n]``; the other ENC status fields keep their encoder meaning.
+
+``fault.encoder[n]`` of a sensorless axis is 1 in the first cycle of SL_LOST only, once per entry,
+and no encoder or resolver flag reaches it. ``cfg.evt_sl_lost[n]`` pulses in the same cycle.
+``cfg.evt_sl_mode[n]`` pulses in the first cycle of every new mode. A re-arm in SL_FORCED changes
+no mode and gives no pulse, and the change to SL_OFF made by a core reset gives none either.
+
+Reset
+~~~~~
+
+A core reset sets every mode to SL_OFF and clears theta_f, omega_f, OFFSET, the counts, LOST_CAUSE,
+the slot angles and speeds and every update in flight. The mode is SL_OFF in the first cycle after
+the reset, and an active axis shows SL_FORCED, after a restart, from the second, with its
+``evt_sl_mode`` pulse in that cycle. ``angle.valid`` is therefore low from the first clock edge of
+the reset to the end of the first cycle after it. A host reset clears SENSORLESS and the enables,
+so every axis goes to SL_OFF in the cycle after.
 
 Power
 -----
@@ -5310,7 +5412,7 @@ LOW >= HANDOVER, compared as unsigned numbers.
    * - 8
      - SL_STATE
      - [1:0] MODE (0 OFF, 1 FORCED, 2 OBSERVER, 3 LOST), [2] ALIGNING, [3] SLOT_VALID, [5:4]
-       LOST_CAUSE of the last entry into LOST (1 start time-out, 2 loss, 0 none since the last start),
+       LOST_CAUSE of the last entry into LOST (1 start time-out, 2 loss, 0 after a restart),
        [31:16] start time-out count
    * - 9
      - SL_FORCED_ANGLE
@@ -5320,10 +5422,10 @@ LOW >= HANDOVER, compared as unsigned numbers.
      - omega_f, signed
    * - 11
      - SL_OBS_ANGLE
-     - theta_obs
+     - theta_obs, 0 while SENSORLESS is 0
    * - 12
      - SL_OBS_SPEED
-     - w_obs, signed
+     - w_obs, signed, 0 while SENSORLESS is 0
    * - 13
      - SL_OFFSET
      - the handover offset, signed
