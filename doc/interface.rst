@@ -5341,6 +5341,9 @@ speed in use and ``angle.valid[n]``; the other ENC status fields keep their enco
 
 ``fault.encoder[n]`` of a sensorless axis is 1 in the first cycle of SL_LOST only, once per entry,
 and no encoder or resolver flag reaches it. ``cfg.evt_sl_lost[n]`` pulses in the same cycle.
+Protection latches CAUSE_ENCODER from the pulse with its enable and scope, so one loss or start
+time-out raises exactly one cause, and a re-arm clears it and restarts the axis. In SL_LOST the
+scheduler issues no job and the gates are all-off, whether or not the cause is enabled.
 ``cfg.evt_sl_mode[n]`` pulses in the first cycle of every new mode. A re-arm in SL_FORCED changes
 no mode and gives no pulse, and the change to SL_OFF made by a core reset gives none either.
 
