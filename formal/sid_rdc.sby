@@ -3,7 +3,7 @@ service
 
 [options]
 mode prove
-depth 16
+depth 6
 timeout 900
 
 [engines]

@@ -1,14 +1,19 @@
 bind sid_rdc sid_rdc_checker #(
-    .DEPTH  (QUEUE_DEPTH),
+    .DEPTH(QUEUE_DEPTH),
+    .LAST_STEP(LAST_STEP),
     .COUNT_W($clog2(QUEUE_DEPTH + 1))
 ) u_sid_rdc_checker (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
-    .res_on(cfg.res_on),
-    .res_valid(res.valid),
+    .on({obs_run, cfg.res_on}),
+    .arrive({obs_take & obs_run, res.valid & cfg.res_on}),
+    .push(u_service.push),
+    .start(job_start),
+    .start_src(job_start_src),
     .serve_valid(serve_valid),
-    .serve_res(serve_res),
+    .serve_src(serve_src),
     .update_valid(res.update_valid),
+    .update_obs(res.update_obs),
     .update_res(res.update_res),
     .queue_count(u_service.count_q),
     .queue_kept(u_service.base),

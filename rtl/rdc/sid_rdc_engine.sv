@@ -10,22 +10,25 @@ module sid_rdc_engine
     // job from the service
     input logic job_busy_i,
     input logic [STEP_W-1:0] job_step_i,
-    input logic [RES_W-1:0] job_res_i,
+    input logic [RDC_SRC_W-1:0] job_src_i,
     input logic [31:0] job_stamp_i,
     input logic job_positive_i,
     input logic [1:0] job_rail_i,
     input logic [31:0] time_i,
 
-    // samples and per-resolver state
+    // samples, words and per-source state
     input sid_sample_t data_sin_i[NUM_RES],
     input sid_sample_t data_cos_i[NUM_RES],
+    input sid_sample_t obs_sin_i,
+    input sid_sample_t obs_cos_i,
     input sid_word_t res_cfg_i[NUM_RES][RES_CFG_WORDS],
-    input sid_angle_t theta_i[NUM_RES],
-    input sid_omega_t omega_i[NUM_RES],
-    input logic [31:0] last_stamp_i[NUM_RES],
-    input logic [NUM_RES-1:0] stale_i,
-    input logic [NUM_RES-1:0] first_i,
-    input logic [NUM_RES-1:0] restart_i,
+    input sid_word_t obs_cfg_i[NUM_OBS][RES_CFG_WORDS],
+    input sid_angle_t theta_i[NUM_SRC],
+    input sid_omega_t omega_i[NUM_SRC],
+    input logic [31:0] last_stamp_i[NUM_SRC],
+    input logic [NUM_SRC-1:0] stale_i,
+    input logic [NUM_SRC-1:0] first_i,
+    input logic [NUM_SRC-1:0] restart_i,
     input logic [NUM_RES-1:0] pair_open_i,
     input sid_sample_t pair_sin_i[NUM_RES],
     input sid_sample_t pair_cos_i[NUM_RES],
@@ -71,12 +74,27 @@ module sid_rdc_engine
 
   assign step = job_busy_i ? job_step_i : '1;
 
-  // snapshot of the resolver's samples, state and words
+  // snapshot of the source's sample, state and words; an observer entry has no peak pair, rail
+  // or DC level
+  logic job_obs;
+  logic [RES_W-1:0] job_res;
+  logic [AXIS_W-1:0] job_slot;
+  sid_word_t job_cfg[RES_CFG_WORDS];
+
+  assign job_obs  = job_src_i >= RDC_SRC_W'(NUM_RES);
+  assign job_res  = job_src_i[RES_W-1:0];
+  assign job_slot = AXIS_W'(job_src_i - RDC_SRC_W'(NUM_RES));
+
+  always_comb begin
+    for (int w = 0; w < RES_CFG_WORDS; w++) begin
+      job_cfg[w] = job_obs ? obs_cfg_i[job_slot][w] : res_cfg_i[job_res][w];
+    end
+  end
+
   sid_sample_t sin_q;
   sid_sample_t cos_q;
   sid_angle_t theta_q;
   sid_omega_t omega_q;
-  logic [31:0] last_q;
   logic stale_q;
   logic first_q;
   logic pair_open_q;
@@ -93,11 +111,6 @@ module sid_rdc_engine
     if (!rst_ni) begin
       sin_q <= '0;
       cos_q <= '0;
-      theta_q <= '0;
-      omega_q <= '0;
-      last_q <= '0;
-      stale_q <= 1'b0;
-      first_q <= 1'b0;
       pair_open_q <= 1'b0;
       pair_sin_q <= '0;
       pair_cos_q <= '0;
@@ -108,23 +121,35 @@ module sid_rdc_engine
       error_limit_q <= '0;
       speed_max_q <= '0;
     end else if (step == STEP_SNAPSHOT) begin
-      sin_q <= data_sin_i[job_res_i];
-      cos_q <= data_cos_i[job_res_i];
-      theta_q <= theta_i[job_res_i];
-      omega_q <= omega_i[job_res_i];
-      last_q <= last_stamp_i[job_res_i];
-      stale_q <= stale_i[job_res_i];
-      first_q <= first_i[job_res_i] || restart_i[job_res_i];
-      pair_open_q <= pair_open_i[job_res_i];
-      pair_sin_q <= pair_sin_i[job_res_i];
-      pair_cos_q <= pair_cos_i[job_res_i];
-      kp_q <= res_cfg_i[job_res_i][RES_CFG_KP][20:0];
-      ki_q <= res_cfg_i[job_res_i][RES_CFG_KI][20:0];
-      mag_word_q <= res_cfg_i[job_res_i][RES_CFG_MAG];
-      dc_word_q <= res_cfg_i[job_res_i][RES_CFG_DC];
-      error_limit_q <= res_cfg_i[job_res_i][RES_CFG_TRACK][15:0];
-      speed_max_q <= res_cfg_i[job_res_i][RES_CFG_SPEED];
-    end else if (job_busy_i && restart_i[job_res_i]) begin
+      sin_q <= job_obs ? obs_sin_i : data_sin_i[job_res];
+      cos_q <= job_obs ? obs_cos_i : data_cos_i[job_res];
+      pair_open_q <= !job_obs && pair_open_i[job_res];
+      pair_sin_q <= pair_sin_i[job_res];
+      pair_cos_q <= pair_cos_i[job_res];
+      kp_q <= job_cfg[RES_CFG_KP][20:0];
+      ki_q <= job_cfg[RES_CFG_KI][20:0];
+      mag_word_q <= job_cfg[RES_CFG_MAG];
+      dc_word_q <= job_obs ? '0 : job_cfg[RES_CFG_DC];
+      error_limit_q <= job_cfg[RES_CFG_TRACK][15:0];
+      speed_max_q <= job_cfg[RES_CFG_SPEED];
+    end
+  end
+
+  // The tracking state is taken a cycle later than the sample. A job can start in the last cycle
+  // of a job of the same observer slot, whose update reaches the slot only at the end of the step 0
+  // cycle.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      theta_q <= '0;
+      omega_q <= '0;
+      stale_q <= 1'b0;
+      first_q <= 1'b0;
+    end else if (step == STEP_LOAD) begin
+      theta_q <= theta_i[job_src_i];
+      omega_q <= omega_i[job_src_i];
+      stale_q <= stale_i[job_src_i];
+      first_q <= first_i[job_src_i] || restart_i[job_src_i];
+    end else if (job_busy_i && restart_i[job_src_i]) begin
       // a channel fault during the job restarts the loop, so this update initializes it
       first_q <= 1'b1;
     end
@@ -217,7 +242,7 @@ module sid_rdc_engine
       predict_q <= '0;
     end else begin
       if (step == STEP_LOAD) begin
-        dt_raw_q <= job_stamp_i - last_q;
+        dt_raw_q <= job_stamp_i - last_stamp_i[job_src_i];
       end
       if (step == STEP_DT) begin
         dt_q <= (stale_q || (dt_raw_q[31:DT_W] != '0)) ? '1 : dt_raw_q[DT_W-1:0];

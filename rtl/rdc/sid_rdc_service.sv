@@ -1,9 +1,11 @@
 module sid_rdc_service #(
-    parameter int NUM = 8,
-    parameter int DEPTH = 4,
+    parameter int NUM_MARKED = 8,
+    parameter int NUM_DIRECT = 4,
+    parameter int DEPTH = 8,
     parameter int STAMP_W = 32,
     parameter int LAST_STEP = 30,
-    localparam int RES_IDX_W = $clog2(NUM),
+    localparam int NUM = NUM_MARKED + NUM_DIRECT,
+    localparam int SRC_W = $clog2(NUM),
     localparam int COUNT_W = $clog2(DEPTH + 1),
     localparam int STEP_W = $clog2(LAST_STEP + 1)
 ) (
@@ -12,34 +14,40 @@ module sid_rdc_service #(
     input logic [NUM-1:0] on_i,
 
     // marks from the excitation
-    input logic [NUM-1:0] mark_i,
-    input logic [STAMP_W-1:0] mark_stamp_i[NUM],
-    input logic [NUM-1:0] mark_positive_i,
+    input logic [NUM_MARKED-1:0] mark_i,
+    input logic [STAMP_W-1:0] mark_stamp_i[NUM_MARKED],
+    input logic [NUM_MARKED-1:0] mark_positive_i,
 
     // decimations from the bank
-    input logic [NUM-1:0] valid_i,
-    input logic [NUM-1:0] settled_i,
-    input logic [1:0] rail_i[NUM],
+    input logic [NUM_MARKED-1:0] valid_i,
+    input logic [NUM_MARKED-1:0] settled_i,
+    input logic [1:0] rail_i[NUM_MARKED],
+
+    // entries that carry their own stamp, sources NUM_MARKED and up
+    input logic [NUM_DIRECT-1:0] direct_valid_i,
+    input logic [STAMP_W-1:0] direct_stamp_i[NUM_DIRECT],
 
     // job in the engine
+    output logic job_start_o,
+    output logic [SRC_W-1:0] job_start_src_o,
     output logic job_busy_o,
     output logic [STEP_W-1:0] job_step_o,
-    output logic [RES_IDX_W-1:0] job_res_o,
+    output logic [SRC_W-1:0] job_src_o,
     output logic [STAMP_W-1:0] job_stamp_o,
     output logic job_positive_o,
     output logic [1:0] job_rail_o,
     output logic job_finish_o,
 
-    // one pulse per served sample, the cycle after its job finishes
+    // one pulse per served entry, the cycle after its job finishes
     output logic serve_valid_o,
     output logic serve_update_o,
-    output logic [RES_IDX_W-1:0] serve_res_o,
+    output logic [SRC_W-1:0] serve_src_o,
 
     output logic busy_o
 );
 
   typedef struct packed {
-    logic [RES_IDX_W-1:0] res;
+    logic [SRC_W-1:0] src;
     logic [STAMP_W-1:0] stamp;
     logic positive;
     logic settled;
@@ -47,17 +55,17 @@ module sid_rdc_service #(
   } entry_t;
 
   // stamp and peak sign of the latest mark
-  logic [STAMP_W-1:0] stamp_q[NUM];
-  logic [NUM-1:0] positive_q;
+  logic [STAMP_W-1:0] stamp_q[NUM_MARKED];
+  logic [NUM_MARKED-1:0] positive_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       positive_q <= '0;
-      for (int r = 0; r < NUM; r++) begin
+      for (int r = 0; r < NUM_MARKED; r++) begin
         stamp_q[r] <= '0;
       end
     end else begin
-      for (int r = 0; r < NUM; r++) begin
+      for (int r = 0; r < NUM_MARKED; r++) begin
         if (mark_i[r]) begin
           stamp_q[r] <= mark_stamp_i[r];
           positive_q[r] <= mark_positive_i[r];
@@ -66,22 +74,10 @@ module sid_rdc_service #(
     end
   end
 
-  // arrivals, lower resolver first
-  logic [  NUM-1:0] push;
-  logic [COUNT_W:0] rank [NUM];
-
-  always_comb begin
-    push = valid_i & on_i;
-    rank[0] = '0;
-    for (int r = 1; r < NUM; r++) begin
-      rank[r] = rank[r-1] + (COUNT_W + 1)'(push[r-1]);
-    end
-  end
-
   // job state
   logic busy_q;
   logic [STEP_W-1:0] step_q;
-  logic [RES_IDX_W-1:0] res_q;
+  logic [SRC_W-1:0] src_q;
   logic [STAMP_W-1:0] job_stamp_q;
   logic job_positive_q;
   logic job_settled_q;
@@ -99,9 +95,52 @@ module sid_rdc_service #(
   logic finish_q;
 
   assign finish = finish_q;
-  assign start  = (count_q != '0) && on_i[head.res] && (!busy_q || finish);
+  assign start  = (count_q != '0) && on_i[head.src] && (!busy_q || finish);
 
-  // The queue closes up over the head that starts and over every entry whose resolver is off, then
+  // A direct source has at most one entry waiting. Its flag saves the search of the queue on the
+  // path to the count: a new entry replaces the waiting one, unless that one starts in this cycle.
+  logic [NUM_DIRECT-1:0] waiting_q;
+  logic [NUM_DIRECT-1:0] head_direct;
+  logic [NUM_DIRECT-1:0] arrive;
+  logic [NUM_DIRECT-1:0] replace;
+
+  always_comb begin
+    for (int o = 0; o < NUM_DIRECT; o++) begin
+      head_direct[o] = head.src == SRC_W'(NUM_MARKED + o);
+      arrive[o] = direct_valid_i[o] && on_i[NUM_MARKED+o];
+      replace[o] = arrive[o] && waiting_q[o] && !(start && head_direct[o]);
+    end
+  end
+
+  // arrivals, lower source first
+  logic [  NUM-1:0] push;
+  logic [COUNT_W:0] rank [NUM];
+
+  always_comb begin
+    push = {arrive & ~replace, valid_i & on_i[NUM_MARKED-1:0]};
+    rank[0] = '0;
+    for (int r = 1; r < NUM; r++) begin
+      rank[r] = rank[r-1] + (COUNT_W + 1)'(push[r-1]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      waiting_q <= '0;
+    end else begin
+      for (int o = 0; o < NUM_DIRECT; o++) begin
+        if (!on_i[NUM_MARKED+o]) begin
+          waiting_q[o] <= 1'b0;
+        end else if (arrive[o]) begin
+          waiting_q[o] <= 1'b1;
+        end else if (start && head_direct[o]) begin
+          waiting_q[o] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // The queue closes up over the head that starts and over every entry whose source is off, then
   // takes the arrivals behind the entries it keeps.
   logic [DEPTH-1:0] keep;
   logic [COUNT_W:0] place[DEPTH];
@@ -109,7 +148,7 @@ module sid_rdc_service #(
 
   always_comb begin
     for (int s = 0; s < DEPTH; s++) begin
-      keep[s] = (COUNT_W'(s) < count_q) && on_i[queue_q[s].res] && !((s == 0) && start);
+      keep[s] = (COUNT_W'(s) < count_q) && on_i[queue_q[s].src] && !((s == 0) && start);
     end
     place[0] = '0;
     for (int s = 1; s < DEPTH; s++) begin
@@ -117,6 +156,7 @@ module sid_rdc_service #(
     end
     base = place[DEPTH-1] + (COUNT_W + 1)'(keep[DEPTH-1]);
   end
+
 
   // The slot of each entry as a one-hot position: a kept entry t goes to the number of kept entries
   // below it, and arrival r to that number over the whole queue plus its rank. The selects of the
@@ -126,6 +166,7 @@ module sid_rdc_service #(
   logic [DEPTH-1:0] take_kept[DEPTH];
   logic [NUM-1:0] take_push[DEPTH];
   entry_t arrival[NUM];
+  entry_t kept[DEPTH];
   entry_t queue_d[DEPTH];
 
   always_comb begin
@@ -153,21 +194,40 @@ module sid_rdc_service #(
       end
     end
 
-    for (int r = 0; r < NUM; r++) begin
+    for (int r = 0; r < NUM_MARKED; r++) begin
       arrival[r] = '{
-          res: RES_IDX_W'(r),
+          src: SRC_W'(r),
           stamp: stamp_q[r],
           positive: positive_q[r],
           settled: settled_i[r],
           rail: rail_i[r]
       };
     end
+    for (int o = 0; o < NUM_DIRECT; o++) begin
+      arrival[NUM_MARKED+o] = '{
+          src: SRC_W'(NUM_MARKED + o),
+          stamp: direct_stamp_i[o],
+          positive: 1'b1,
+          settled: 1'b1,
+          rail: 2'b00
+      };
+    end
+
+    // a replacing entry takes the place of the waiting one
+    for (int t = 0; t < DEPTH; t++) begin
+      kept[t] = queue_q[t];
+      for (int o = 0; o < NUM_DIRECT; o++) begin
+        if (replace[o] && (queue_q[t].src == SRC_W'(NUM_MARKED + o))) begin
+          kept[t] = arrival[NUM_MARKED+o];
+        end
+      end
+    end
 
     // at most one select of a slot is high, so the slot is the OR of the selected entries
     for (int s = 0; s < DEPTH; s++) begin
       queue_d[s] = '0;
       for (int t = 0; t < DEPTH; t++) begin
-        queue_d[s] = queue_d[s] | (queue_q[t] & {$bits(entry_t) {take_kept[s][t]}});
+        queue_d[s] = queue_d[s] | (kept[t] & {$bits(entry_t) {take_kept[s][t]}});
       end
       for (int r = 0; r < NUM; r++) begin
         queue_d[s] = queue_d[s] | (arrival[r] & {$bits(entry_t) {take_push[s][r]}});
@@ -203,7 +263,7 @@ module sid_rdc_service #(
     if (!rst_ni) begin
       busy_q <= 1'b0;
       step_q <= '0;
-      res_q <= '0;
+      src_q <= '0;
       job_stamp_q <= '0;
       job_positive_q <= 1'b0;
       job_settled_q <= 1'b0;
@@ -221,7 +281,7 @@ module sid_rdc_service #(
       if (start) begin
         busy_q <= 1'b1;
         step_q <= '0;
-        res_q <= head.res;
+        src_q <= head.src;
         job_stamp_q <= head.stamp;
         job_positive_q <= head.positive;
         job_settled_q <= head.settled;
@@ -232,42 +292,44 @@ module sid_rdc_service #(
         step_q <= '0;
       end else if (busy_q) begin
         step_q <= step_q + 1'b1;
-        if (!on_i[res_q]) begin
+        if (!on_i[src_q]) begin
           kill_q <= 1'b1;
         end
       end
     end
   end
 
-  // served samples
+  // served entries
   logic serve_valid_q;
   logic serve_update_q;
-  logic [RES_IDX_W-1:0] serve_res_q;
+  logic [SRC_W-1:0] serve_src_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       serve_valid_q <= 1'b0;
       serve_update_q <= 1'b0;
-      serve_res_q <= '0;
+      serve_src_q <= '0;
     end else begin
-      serve_valid_q  <= finish && !kill_q && on_i[res_q];
-      serve_update_q <= finish && !kill_q && on_i[res_q] && job_settled_q;
+      serve_valid_q  <= finish && !kill_q && on_i[src_q];
+      serve_update_q <= finish && !kill_q && on_i[src_q] && job_settled_q;
       if (finish) begin
-        serve_res_q <= res_q;
+        serve_src_q <= src_q;
       end
     end
   end
 
+  assign job_start_o = start;
+  assign job_start_src_o = head.src;
   assign job_busy_o = busy_q;
   assign job_step_o = step_q;
-  assign job_res_o = res_q;
+  assign job_src_o = src_q;
   assign job_stamp_o = job_stamp_q;
   assign job_positive_o = job_positive_q;
   assign job_rail_o = job_rail_q;
-  assign job_finish_o = finish && !kill_q && on_i[res_q];
+  assign job_finish_o = finish && !kill_q && on_i[src_q];
   assign serve_valid_o = serve_valid_q;
   assign serve_update_o = serve_update_q;
-  assign serve_res_o = serve_res_q;
+  assign serve_src_o = serve_src_q;
   assign busy_o = busy_q || (count_q != '0) || serve_valid_q;
 
 endmodule

@@ -1,6 +1,8 @@
 module sid_rdc_slot
   import sid_pkg::*;
-(
+#(
+    parameter bit OBSERVER = 1'b0
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic on_i,
@@ -48,11 +50,18 @@ module sid_rdc_slot
 
   localparam int RUN_W = 8;
   localparam int UPDATES_W = 16;
+  localparam int EMF_W = 16;
+  localparam int EMF_SHIFT = 4;
+
+  // an observer slot has no windings: no rail, DC or channel check and no fault level
+  localparam logic [RES_FAULT_W-1:0] CHECKS = OBSERVER ?
+      RES_FAULT_W'((1 << RES_FAULT_MAG_LOW) | (1 << RES_FAULT_MAG_HIGH) | (1 << RES_FAULT_TRACK) |
+                   (1 << RES_FAULT_SPEED) | (1 << RES_FAULT_ACQ)) : '1;
 
   logic channel;
   logic restart;
 
-  assign channel = on_i && channel_fault_i;
+  assign channel = !OBSERVER && on_i && channel_fault_i;
   assign restart = !on_i || channel;
 
   // acquisition and checks of an update
@@ -61,6 +70,7 @@ module sid_rdc_slot
   logic [RUN_W-1:0] run_q;
   logic [UPDATES_W-1:0] updates_q;
   logic level_q;
+  logic dc_hold_q;
   logic channel_q;
 
   logic [RUN_W-1:0] valid_count;
@@ -81,12 +91,17 @@ module sid_rdc_slot
     bits[RES_FAULT_TRACK] = valid_q && track_over_i;
     bits[RES_FAULT_ACQ] = (acq_limit_i != '0) && (updates_next >= acq_limit_i) && !valid_next;
     bits[RES_FAULT_CHANNEL] = channel;
+    bits = bits & CHECKS;
     failed = bits != '0;
   end
 
   logic update;
+  logic dc_hold_next;
 
+  // A DC fault keeps the level up to the first update whose DC check is made and nothing fails, so
+  // that the positive-peak update after it does not release the axis for half a period.
   assign update = serve_i && update_i && on_i;
+  assign dc_hold_next = bits[RES_FAULT_DC] || (dc_hold_q && (failed || !dc_check_i));
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -95,6 +110,7 @@ module sid_rdc_slot
       run_q <= '0;
       updates_q <= '0;
       level_q <= 1'b0;
+      dc_hold_q <= 1'b0;
       channel_q <= 1'b0;
     end else begin
       channel_q <= channel;
@@ -104,8 +120,10 @@ module sid_rdc_slot
         run_q <= '0;
         updates_q <= '0;
         level_q <= 1'b0;
+        dc_hold_q <= 1'b0;
       end else if (update) begin
-        level_q <= failed;
+        level_q   <= !OBSERVER && (failed || dc_hold_next);
+        dc_hold_q <= !OBSERVER && dc_hold_next;
         if (failed) begin
           valid_q <= 1'b0;
           started_q <= 1'b0;
@@ -149,13 +167,13 @@ module sid_rdc_slot
       evt_valid_q <= 1'b0;
     end else begin
       evt_fault_q <= '0;
-      if (update) begin
+      if (update && !OBSERVER) begin
         evt_fault_q <= bits;
       end
       if (channel && !channel_q) begin
         evt_fault_q[RES_FAULT_CHANNEL] <= 1'b1;
       end
-      evt_valid_q <= valid_d != valid_q;
+      evt_valid_q <= !OBSERVER && (valid_d != valid_q);
     end
   end
 
@@ -189,7 +207,7 @@ module sid_rdc_slot
       if (!on_i) begin
         pair_open_q <= 1'b0;
       end else if (serve_i) begin
-        pair_open_q <= update && positive_i;
+        pair_open_q <= !OBSERVER && update && positive_i;
         if (update && positive_i) begin
           pair_sin_q <= sin_i;
           pair_cos_q <= cos_i;
@@ -205,6 +223,19 @@ module sid_rdc_slot
   logic [RES_FAULT_W-1:0] bits_q;
   logic settled_q;
   sid_word_t dc_q;
+
+  // e as Q1.15 from the sample's 19 fraction bits, saturated
+  localparam int SCALED_W = SAMPLE_W - EMF_SHIFT;
+  localparam logic signed [SCALED_W-1:0] EMF_MAX = (1 <<< (EMF_W - 1)) - 1;
+  localparam logic signed [SCALED_W-1:0] EMF_MIN = -(1 <<< (EMF_W - 1));
+
+  function automatic logic [EMF_W-1:0] emf_q15(input sid_sample_t value);
+    logic signed [SCALED_W-1:0] scaled;
+    scaled = SCALED_W'(value >>> EMF_SHIFT);
+    if (scaled > EMF_MAX) return EMF_MAX[EMF_W-1:0];
+    if (scaled < EMF_MIN) return EMF_MIN[EMF_W-1:0];
+    return scaled[EMF_W-1:0];
+  endfunction
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -223,7 +254,9 @@ module sid_rdc_slot
         mag_q   <= mag_i;
         error_q <= error_i;
         bits_q  <= bits;
-        if (dc_check_i) begin
+        if (OBSERVER) begin
+          dc_q <= {emf_q15(sin_i), emf_q15(cos_i)};
+        end else if (dc_check_i) begin
           dc_q <= dc_i;
         end
       end

@@ -6,6 +6,10 @@ module tb_rdc;
   localparam int VALID_DELAY = 7;
   localparam int LONE_LIMIT = 44;
   localparam int FOUR_LIMIT = 196;
+  localparam int JOB_CYCLES = 31;
+  localparam int SERVE_DELAY = JOB_CYCLES + 1;
+  localparam int SKIP_DELAY = 2;
+  localparam int QUEUE_LIMIT = RDC_QUEUE_DEPTH * JOB_CYCLES + JOB_CYCLES + 1;
   localparam int STATUS_DELAY = 1;
   localparam int IDLE_CYCLES = 60;
   localparam int MAX_ERRORS = 60;
@@ -30,6 +34,7 @@ module tb_rdc;
     res_sample_t sample;
   } bank_entry_t;
 
+  // r is the source: resolvers 0 to 7, observer slot s at NUM_RES + s
   typedef struct {
     int r;
     longint arrival;
@@ -38,7 +43,23 @@ module tb_rdc;
     bit lone;
     int burst;
     int rank;
+    int res_burst;
+    bit started;
+    longint start;
+    longint drop;
+    bit replaced;
+    bit obs_ahead;
+    bit quiet;
+    res_cfg_t words;
   } queue_entry_t;
+
+  typedef struct {
+    longint cycle;
+    int slot;
+    sid_wide_t e_alpha;
+    sid_wide_t e_beta;
+    int age;
+  } obs_entry_t;
 
   typedef struct {
     int r;
@@ -66,6 +87,7 @@ module tb_rdc;
   sid_cfg_if cfg ();
   sid_pm_if pm ();
   sid_res_if res ();
+  sid_obs_if obs ();
 
   sid_rdc u_dut (
       .clk_i(clk),
@@ -74,7 +96,8 @@ module tb_rdc;
       .res_exc_en_o(exc_en),
       .cfg(cfg.rdc),
       .pm(pm.rdc),
-      .res(res.rdc)
+      .res(res.rdc),
+      .obs(obs.rdc)
   );
 
   initial begin
@@ -104,7 +127,7 @@ module tb_rdc;
       .evt_res_fault_i(cfg.evt_res_fault),
       .valid_i(res.valid),
       .settled_i(res.settled),
-      .update_valid_i(res.update_valid),
+      .update_valid_i(res.update_valid && !res.update_obs),
       .update_res_i(res.update_res),
       .update_angle_i(res.update_angle),
       .update_speed_i(res.update_speed),
@@ -140,6 +163,11 @@ module tb_rdc;
   logic tb_pending;
   sid_word_t tb_cfg[NUM_RES][RES_CFG_WORDS];
   logic [NUM_RES-1:0] tb_channel_fault;
+  logic [NUM_OBS-1:0] tb_run;
+  sid_word_t tb_obs_cfg[NUM_OBS][RES_CFG_WORDS];
+
+  // observer entries waiting for their cycle
+  obs_entry_t obs_plan[$];
 
   // bank divider
   int bank_k;
@@ -168,8 +196,12 @@ module tb_rdc;
       cfg.res_set_shadow[r] = tb_set_shadow[r];
       for (int w = 0; w < RES_CFG_WORDS; w++) cfg.res_cfg[r][w] = tb_cfg[r][w];
     end
-    pm.en_res = 1'b1;
-    pm.parked = 1'b0;
+    for (int s = 0; s < NUM_OBS; s++) begin
+      for (int w = 0; w < RES_CFG_WORDS; w++) cfg.obs_cfg[s][w] = tb_obs_cfg[s][w];
+    end
+    res.obs_run = tb_run;
+    pm.en_res   = 1'b1;
+    pm.parked   = 1'b0;
     for (int n = 0; n < NUM_AXES; n++) begin
       cfg.lend[n] = (tb_on[PAIRS_PER_AXIS*n+:PAIRS_PER_AXIS] != '0);
       cfg.res_source[n] = 1'b0;
@@ -186,6 +218,23 @@ module tb_rdc;
     end
     res.tick = (bank_k == 0);
     res.div = DIV_W'(bank_d);
+
+    obs.valid = 1'b0;
+    obs.axis = '0;
+    obs.e_alpha = '0;
+    obs.e_beta = '0;
+    obs.age = '0;
+    for (int i = obs_plan.size() - 1; i >= 0; i--) begin
+      if (obs_plan[i].cycle < cycle) begin
+        obs_plan.delete(i);
+      end else if (obs_plan[i].cycle == cycle) begin
+        obs.valid = 1'b1;
+        obs.axis = AXIS_W'(obs_plan[i].slot);
+        obs.e_alpha = obs_plan[i].e_alpha;
+        obs.e_beta = obs_plan[i].e_beta;
+        obs.age = OBS_AGE_W'(obs_plan[i].age);
+      end
+    end
 
     res.valid = '0;
     res.channel_fault = tb_channel_fault;
@@ -262,6 +311,42 @@ module tb_rdc;
     return sample;
   endfunction
 
+  // observer sources: e = M (cos, sin) of the slot's angle, M in units of 2^-19 per unit
+  real obs_angle[NUM_OBS];
+  real obs_speed[NUM_OBS];
+  real obs_mag  [NUM_OBS];
+
+  function automatic sid_wide_t wide_of(input real value);
+    if (value >= 2147483647.0) return 32'sh7FFF_FFFF;
+    if (value <= -2147483648.0) return 32'sh8000_0000;
+    return sid_wide_t'(longint'(value));
+  endfunction
+
+  // an entry of slot s in cycle at, made for its stamp at - age
+  function automatic void plan_obs(input int s, input longint at, input int age);
+    obs_entry_t entry;
+    real angle;
+    angle = obs_angle[s] + obs_speed[s] * real'(at - longint'(age));
+    angle = angle - $floor(angle);
+    entry.cycle = at;
+    entry.slot = s;
+    entry.age = age;
+    entry.e_alpha = wide_of(obs_mag[s] * 128.0 * $cos(2.0 * RES_PI * angle));
+    entry.e_beta = wide_of(obs_mag[s] * 128.0 * $sin(2.0 * RES_PI * angle));
+    obs_plan.push_back(entry);
+  endfunction
+
+  function automatic void plan_obs_raw(input int s, input longint at, input sid_wide_t e_alpha,
+                                       input sid_wide_t e_beta, input int age);
+    obs_entry_t entry;
+    entry.cycle = at;
+    entry.slot = s;
+    entry.age = age;
+    entry.e_alpha = e_alpha;
+    entry.e_beta = e_beta;
+    obs_plan.push_back(entry);
+  endfunction
+
   // monitor state
   logic prev_rst_n;
   logic prev2_rst_n;
@@ -286,35 +371,55 @@ module tb_rdc;
   queue_entry_t queue[$];
   evt_entry_t evts[$];
 
-  res_state_t st[NUM_RES];
-  status_entry_t status_due[NUM_RES];
-  bit status_zero[NUM_RES];
-  bit latch_before[NUM_RES];
-  bit latch_after[NUM_RES];
-  longint latch_from[NUM_RES];
-  bit valid_expected[NUM_RES];
-  bit valid_event_expected[NUM_RES];
-  sid_word_t dc_word[NUM_RES];
-  longint chan_change[NUM_RES];
-  longint skip_due[NUM_RES];
-  longint on_change[NUM_RES];
-  longint loose_until[NUM_RES];
-  longint resync_at[NUM_RES];
-  bit [RES_FAULT_W-1:0] loose_seen[NUM_RES];
+  res_state_t st[NUM_SRC];
+  status_entry_t status_due[NUM_SRC];
+  bit status_zero[NUM_SRC];
+  bit latch_before[NUM_SRC];
+  bit latch_after[NUM_SRC];
+  longint latch_from[NUM_SRC];
+  bit valid_expected[NUM_SRC];
+  bit valid_event_expected[NUM_SRC];
+  sid_word_t dc_word[NUM_SRC];
+  longint chan_change[NUM_SRC];
+  longint skip_due[NUM_SRC];
+  longint on_change[NUM_SRC];
+  longint loose_until[NUM_SRC];
+  longint resync_at[NUM_SRC];
+  bit [RES_FAULT_W-1:0] loose_seen[NUM_SRC];
   longint last_activity;
+  bit dc_hold[NUM_RES];
+  bit loose_dc_checked[NUM_RES];
+
+  // service model: the cycle from which the engine can start a job
+  longint engine_free;
+  longint last_peak;
+  logic [NUM_OBS-1:0] prev_run;
+  logic [NUM_OBS-1:0] prev_obs_valid;
+  bit [RES_FAULT_W-1:0] obs_bits_seen[NUM_OBS];
+  longint obs_replaced;
+  longint obs_dropped;
+  longint obs_updates;
+  longint obs_entries;
+  int obs_lone_max;
+  int obs_lone_count;
+  int obs_five_max;
+  int obs_five_count;
+  sid_word_t emf_word[NUM_OBS];
 
   // figures and counters
-  longint upd_count[NUM_RES];
+  longint upd_count[NUM_SRC];
   longint total_updates;
-  longint last_update_cycle[NUM_RES];
-  longint last_dt[NUM_RES];
-  bit last_negative[NUM_RES];
-  int last_latency[NUM_RES];
+  longint last_update_cycle[NUM_SRC];
+  longint last_age[NUM_SRC];
+  bit last_init[NUM_SRC];
+  longint last_dt[NUM_SRC];
+  bit last_negative[NUM_SRC];
+  int last_latency[NUM_SRC];
   longint chan_meets;
-  bit [RES_FAULT_W-1:0] model_bits_seen[NUM_RES];
-  longint fault_events[NUM_RES];
-  longint valid_events[NUM_RES];
-  longint valid_at_update[NUM_RES];
+  bit [RES_FAULT_W-1:0] model_bits_seen[NUM_SRC];
+  longint fault_events[NUM_SRC];
+  longint valid_events[NUM_SRC];
+  longint valid_at_update[NUM_SRC];
   longint mark_count[NUM_RES];
   longint apply_count;
   longint stamp_skips;
@@ -331,7 +436,7 @@ module tb_rdc;
   int four_latency_max;
   int four_count;
   int latency_max;
-  longint level_cycles[NUM_RES];
+  longint level_cycles[NUM_SRC];
   bit exc_check;
   longint exc_periods;
   real exc_ampl_err_max;
@@ -353,12 +458,15 @@ module tb_rdc;
     latch_after[r] = 1'b0;
     latch_from[r] = 0;
     status_due[r].pending = 1'b0;
+    if (r < NUM_RES) dc_hold[r] = 1'b0;
   endfunction
 
-  // expected marks of a peak, one per resolver
+  // expected marks of a peak, one per resolver that is on in the peak's cycle
   function automatic void add_peak(input bit negative);
     mark_entry_t entry;
+    last_peak = cycle;
     for (int r = 0; r < NUM_RES; r++) begin
+      if (!cfg.res_on[r]) continue;
       entry.r = r;
       entry.peak = cycle;
       entry.stamp = cycle + longint'(cfg.res_set[r][RES_SET_DELAY_LSB+:RES_DELAY_W]);
@@ -366,7 +474,7 @@ module tb_rdc;
       entry.negative = negative;
       entry.osr = int'(cfg.res_set[r][RES_SET_OSR_LSB+:OSR_W]);
       entry.resolved = 1'b0;
-      entry.optional = !cfg.res_on[r];
+      entry.optional = 1'b0;
       marks.push_back(entry);
     end
   endfunction
@@ -581,15 +689,84 @@ module tb_rdc;
     end
   endtask
 
-  // bank decimations reaching their valid cycle enter the service model
+  function automatic bit source_on(input int r);
+    if (r < NUM_RES) return cfg.res_on[r] === 1'b1;
+    return res.obs_run[r-NUM_RES] === 1'b1;
+  endfunction
+
+  // settled entries ahead of queue position idx, the one in service included
+  function automatic bit settled_ahead_of(input int idx, output bit obs_ahead);
+    bit ahead;
+    ahead = 1'b0;
+    obs_ahead = 1'b0;
+    for (int i = 0; i < idx; i++) begin
+      if (queue[i].sample.settled && !queue[i].optional) begin
+        ahead = 1'b1;
+        if (queue[i].r >= NUM_RES) obs_ahead = 1'b1;
+      end
+    end
+    return ahead;
+  endfunction
+
+  // Service model: the head starts in the first cycle after its arrival in which the engine is
+  // free, unless its source is off in that cycle, which drops it. An update job takes JOB_CYCLES,
+  // a skip one cycle, and the next job can start in the last cycle of the one before.
+  task automatic engine_step();
+    int head;
+    head = -1;
+    foreach (queue[i]) begin
+      if (head < 0 && !queue[i].started && queue[i].arrival < cycle &&
+          (queue[i].drop < 0 || queue[i].drop >= cycle))
+        head = i;
+    end
+    // the engine takes the source's words in the first cycle of the job
+    foreach (queue[i]) begin
+      if (queue[i].started && queue[i].start + 1 == cycle) queue[i].words = cfg_of(queue[i].r);
+    end
+    if (head < 0 || cycle < engine_free || queue[head].drop == cycle) return;
+    queue[head].started = 1'b1;
+    queue[head].start = cycle;
+    engine_free = cycle + (queue[head].sample.settled ? JOB_CYCLES : 1);
+    if (verbose) $display("cycle %0d: start of source %0d", cycle, queue[head].r);
+  endtask
+
+  // observer entry as the unit scales it: 2^-19 per unit, stamp from the age
+  function automatic res_sample_t obs_sample(input sid_wide_t e_alpha, input sid_wide_t e_beta,
+                                             input int age);
+    res_sample_t sample;
+    sample.data_cos = longint'(e_alpha) >>> 7;
+    sample.data_sin = longint'(e_beta) >>> 7;
+    sample.negative = 1'b0;
+    sample.settled = 1'b1;
+    sample.rail = 2'b00;
+    sample.stamp = cycle - longint'(age);
+    return sample;
+  endfunction
+
+  function automatic logic [15:0] q15(input sid_wide_t value);
+    longint scaled;
+    scaled = longint'(value) >>> 11;
+    if (scaled > 32767) scaled = 32767;
+    if (scaled < -32768) scaled = -32768;
+    return 16'(scaled);
+  endfunction
+
+  // bank decimations reaching their valid cycle and observer entries enter the service model
   task automatic check_arrivals();
     int burst;
+    int res_burst;
     int rank;
     bit settled_ahead;
+    bit obs_ahead;
+    bit quiet;
     burst = 0;
-    foreach (bank_queue[i]) if (bank_queue[i].cycle == cycle) burst++;
-    settled_ahead = 1'b0;
-    foreach (queue[i]) if (queue[i].sample.settled && !queue[i].optional) settled_ahead = 1'b1;
+    foreach (bank_queue[i]) begin
+      if (bank_queue[i].cycle == cycle && cfg.res_on[bank_queue[i].r]) burst++;
+    end
+    res_burst = burst;
+    if (obs.valid === 1'b1 && res.obs_run[obs.axis] === 1'b1) burst++;
+    settled_ahead = settled_ahead_of(queue.size(), obs_ahead);
+    quiet = !settled_ahead;
     rank = 0;
     for (int r = 0; r < NUM_RES; r++) begin
       for (int i = 0; i < bank_queue.size(); i++) begin
@@ -604,107 +781,210 @@ module tb_rdc;
             entry.lone = !settled_ahead;
             entry.burst = burst;
             entry.rank = rank;
+            entry.res_burst = res_burst;
+            entry.started = 1'b0;
+            entry.start = -1;
+            entry.drop = -1;
+            entry.replaced = 1'b0;
+            entry.obs_ahead = obs_ahead;
+            entry.quiet = quiet;
             queue.push_back(entry);
             if (entry.sample.settled) settled_ahead = 1'b1;
             last_activity = cycle;
+            rank++;
           end
-          rank++;
           bank_queue.delete(i);
           break;
+        end
+      end
+    end
+
+    // an observer entry takes the place of a waiting entry of its slot
+    if (obs.valid === 1'b1) begin
+      automatic int slot = int'(obs.axis);
+      automatic int src = NUM_RES + slot;
+      automatic res_sample_t sample = obs_sample(obs.e_alpha, obs.e_beta, int'(obs.age));
+      automatic int waiting = -1;
+      obs_entries++;
+      last_activity = cycle;
+      if (res.obs_run[slot] !== 1'b1) begin
+        obs_dropped++;
+      end else begin
+        foreach (queue[i]) begin
+          if (queue[i].r == src && !queue[i].started && queue[i].drop < 0) waiting = i;
+        end
+        if (waiting >= 0) begin
+          queue[waiting].sample = sample;
+          queue[waiting].arrival = cycle;
+          queue[waiting].lone = !settled_ahead_of(waiting, obs_ahead);
+          queue[waiting].burst = 1;
+          queue[waiting].res_burst = 0;
+          queue[waiting].replaced = 1'b1;
+          queue[waiting].quiet = 1'b0;
+          obs_replaced++;
+          if (verbose) $display("cycle %0d: slot %0d entry replaced", cycle, slot);
+        end else begin
+          automatic queue_entry_t entry;
+          entry.r = src;
+          entry.arrival = cycle;
+          entry.sample = sample;
+          entry.optional = 1'b0;
+          entry.lone = !settled_ahead;
+          entry.burst = burst;
+          entry.rank = rank;
+          entry.res_burst = res_burst;
+          entry.started = 1'b0;
+          entry.start = -1;
+          entry.drop = -1;
+          entry.replaced = 1'b0;
+          entry.obs_ahead = obs_ahead;
+          entry.quiet = quiet;
+          queue.push_back(entry);
         end
       end
     end
   endtask
 
   function automatic res_cfg_t cfg_of(input int r);
-    return res_cfg_unpack(
-        cfg.res_cfg[r][RES_CFG_KP],
-        cfg.res_cfg[r][RES_CFG_KI],
-        cfg.res_cfg[r][RES_CFG_MAG],
-        cfg.res_cfg[r][RES_CFG_DC],
-        cfg.res_cfg[r][RES_CFG_TRACK],
-        cfg.res_cfg[r][RES_CFG_ACQ],
-        cfg.res_cfg[r][RES_CFG_SPEED]
+    res_cfg_t words;
+    if (r < NUM_RES) begin
+      return res_cfg_unpack(
+          cfg.res_cfg[r][RES_CFG_KP],
+          cfg.res_cfg[r][RES_CFG_KI],
+          cfg.res_cfg[r][RES_CFG_MAG],
+          cfg.res_cfg[r][RES_CFG_DC],
+          cfg.res_cfg[r][RES_CFG_TRACK],
+          cfg.res_cfg[r][RES_CFG_ACQ],
+          cfg.res_cfg[r][RES_CFG_SPEED]
+      );
+    end
+
+    // an observer slot has no DC or rail check, whatever its word 3 holds
+    words = res_cfg_unpack(
+        cfg.obs_cfg[r-NUM_RES][RES_CFG_KP],
+        cfg.obs_cfg[r-NUM_RES][RES_CFG_KI],
+        cfg.obs_cfg[r-NUM_RES][RES_CFG_MAG],
+        '0,
+        cfg.obs_cfg[r-NUM_RES][RES_CFG_TRACK],
+        cfg.obs_cfg[r-NUM_RES][RES_CFG_ACQ],
+        cfg.obs_cfg[r-NUM_RES][RES_CFG_SPEED]
     );
+    return words;
   endfunction
 
-  // one tracking update on the interface
+  // served entries: a skip SKIP_DELAY cycles and an update SERVE_DELAY cycles after the start, none
+  // for an entry whose source turned off in between
   task automatic check_update();
     int r;
     int found;
     int latency;
+    bit update_seen;
+    int update_src;
     queue_entry_t entry;
     res_result_t result;
     res_cfg_t words;
     longint age;
     real diff;
 
-    if (res.update_valid !== 1'b1) return;
-    r = int'(res.update_res);
-    found = -1;
-    foreach (queue[i]) begin
-      if (found < 0 && queue[i].r == r && queue[i].sample.settled && queue[i].arrival < cycle)
-        found = i;
-    end
-    if (found < 0) begin
-      fail($sformatf("update of resolver %0d with no sample waiting", r));
-      return;
-    end
-    for (int i = 0; i < found; i++) begin
-      if (queue[i].sample.settled && !queue[i].optional) begin
-        fail($sformatf(
-             "update of resolver %0d (sample of cycle %0d) before the sample of resolver %0d of cycle %0d",
-             r,
-             queue[found].arrival,
-             queue[i].r,
-             queue[i].arrival
-             ));
+    for (int i = queue.size() - 1; i >= 0; i--) begin
+      if (queue[i].started && !queue[i].sample.settled && queue[i].start + SKIP_DELAY == cycle) begin
+        if (queue[i].drop < 0) serve_skip(queue[i]);
+        queue.delete(i);
+      end else if (queue[i].started && queue[i].drop >= 0 &&
+                   queue[i].start + SERVE_DELAY <= cycle) begin
+        queue.delete(i);
+      end else if (!queue[i].started && queue[i].drop >= 0 && queue[i].drop < cycle) begin
+        queue.delete(i);
       end
     end
-    entry = queue[found];
-    if (entry.optional && on_change[r] != cycle) begin
-      fail($sformatf(
-           "update of resolver %0d for its sample of cycle %0d, which it dropped when it turned off in cycle %0d",
-           r,
-           entry.arrival,
-           on_change[r]
-           ));
+
+    found = -1;
+    foreach (queue[i]) begin
+      if (found < 0 && queue[i].started && queue[i].sample.settled &&
+          queue[i].start + SERVE_DELAY == cycle)
+        found = i;
     end
-    for (int i = 0; i < found; i++) if (!queue[i].sample.settled) serve_skip(queue[i]);
-    for (int i = found; i >= 0; i--) begin
-      if (i == found || !queue[i].sample.settled || queue[i].optional) queue.delete(i);
+    update_seen = (res.update_valid === 1'b1);
+    update_src = (res.update_obs === 1'b1) ? NUM_RES + int'(res.update_res[AXIS_W-1:0]) :
+        int'(res.update_res);
+    if (!update_seen && found >= 0) begin
+      fail($sformatf(
+           "no update of source %0d for its entry of cycle %0d, started in cycle %0d",
+           queue[found].r,
+           queue[found].arrival,
+           queue[found].start
+           ));
+      queue.delete(found);
+      return;
+    end
+    if (!update_seen) return;
+    if (found < 0) begin
+      fail($sformatf("update of source %0d with no entry due", update_src));
+      return;
+    end
+    entry = queue[found];
+    queue.delete(found);
+    r = entry.r;
+    if (update_src != r) begin
+      fail($sformatf(
+           "update of source %0d, expected source %0d (entry of cycle %0d)",
+           update_src,
+           r,
+           entry.arrival
+           ));
+      return;
     end
     last_activity = cycle;
 
-    // latency from res.valid
+    // latency from res.valid or the observer entry
     latency = int'(cycle - entry.arrival);
     if (latency > latency_max) latency_max = latency;
     if (entry.lone) begin
-      lone_count++;
-      if (latency > lone_latency_max) lone_latency_max = latency;
+      if (r < NUM_RES) begin
+        lone_count++;
+        if (latency > lone_latency_max) lone_latency_max = latency;
+      end else begin
+        obs_lone_count++;
+        if (latency > obs_lone_max) obs_lone_max = latency;
+      end
       if (latency > LONE_LIMIT) begin
         fail($sformatf(
-             "lone update of resolver %0d took %0d cycles (limit %0d)", r, latency, LONE_LIMIT));
+             "lone update of source %0d took %0d cycles (limit %0d)", r, latency, LONE_LIMIT));
       end
     end
-    if (entry.burst == 4 && entry.rank == 3) begin
+    if (r < NUM_RES && entry.burst == 4 && entry.rank == 3) begin
       four_count++;
       if (latency > four_latency_max) four_latency_max = latency;
     end
-    if (latency > FOUR_LIMIT) begin
+    if (r >= NUM_RES && entry.res_burst == 4 && entry.rank == 4 && entry.quiet) begin
+      obs_five_count++;
+      if (latency > obs_five_max) obs_five_max = latency;
+      if (latency > FOUR_LIMIT) begin
+        fail($sformatf(
+             "update of slot %0d behind four resolver samples took %0d cycles (limit %0d)",
+             r - NUM_RES,
+             latency,
+             FOUR_LIMIT
+             ));
+      end
+    end
+    if (r < NUM_RES && !entry.obs_ahead && latency > FOUR_LIMIT) begin
       fail($sformatf("update of resolver %0d took %0d cycles (limit %0d)", r, latency, FOUR_LIMIT));
     end
+    if (latency > QUEUE_LIMIT) begin
+      fail($sformatf("update of source %0d took %0d cycles (limit %0d)", r, latency, QUEUE_LIMIT));
+    end
 
-    // model step from the unit's own state
-    words  = cfg_of(r);
+    // model step from the unit's own state and the words of the job
+    words  = entry.words;
     result = res_step(st[r], entry.sample, words);
-    if (chan_change[r] >= entry.arrival) begin
+    if (r < NUM_RES && chan_change[r] >= entry.arrival) begin
       result.uncertain = 1'b1;
       result.reason = "channel fault changed while the sample was served";
     end
 
     // an update made while the channel fault is present carries CHANNEL and restarts the loop
-    if (res.channel_fault[r] === 1'b1) begin
+    if (r < NUM_RES && res.channel_fault[r] === 1'b1) begin
       result.bits[RES_FAULT_CHANNEL] = 1'b1;
       res_restart(st[r]);
       result.valid   = st[r].valid;
@@ -715,7 +995,7 @@ module tb_rdc;
     age = cycle - entry.sample.stamp;
     if (age > RES_AGE_MAX) age = RES_AGE_MAX;
     if (longint'(res.update_age) != age) begin
-      fail($sformatf("resolver %0d: update_age %0d, expected %0d", r, res.update_age, age));
+      fail($sformatf("source %0d: update_age %0d, expected %0d", r, res.update_age, age));
     end
 
     if (!result.uncertain) begin
@@ -724,7 +1004,7 @@ module tb_rdc;
       if (diff / 65536.0 > theta_err_max) theta_err_max = diff / 65536.0;
       if (diff > RES_ANGLE_TOL) begin
         fail($sformatf(
-             "resolver %0d: theta' 0x%08h, model 0x%08h (%0.2f LSB of 2^-16 turn%s)",
+             "source %0d: theta' 0x%08h, model 0x%08h (%0.2f LSB of 2^-16 turn%s)",
              r,
              res.update_angle,
              longint'(result.theta) & 64'hFFFF_FFFF,
@@ -736,7 +1016,7 @@ module tb_rdc;
       if (diff / 256.0 > omega_err_max) omega_err_max = diff / 256.0;
       if (diff > RES_SPEED_TOL || (result.init && res.update_speed != 0)) begin
         fail($sformatf(
-             "resolver %0d: omega' %0d, model %0.1f (%0.2f LSB of 2^-32 turn per cycle%s)",
+             "source %0d: omega' %0d, model %0.1f (%0.2f LSB of 2^-32 turn per cycle%s)",
              r,
              res.update_speed,
              result.omega,
@@ -746,7 +1026,7 @@ module tb_rdc;
       end
     end else begin
       uncertain_count++;
-      $display("cycle %0d: resolver %0d: update not judged (%s)", cycle, r, result.reason);
+      $display("cycle %0d: source %0d: update not judged (%s)", cycle, r, result.reason);
     end
     if (verbose) begin
       $display(
@@ -759,23 +1039,38 @@ module tb_rdc;
     end
     res_take_state(st[r], res.update_angle, res.update_speed);
 
-    if (!result.uncertain) begin
-      if (result.bits != '0) push_event(r, result.bits, 1'b1);
-      latch_before[r] = (cycle >= latch_from[r]) ? latch_after[r] : latch_before[r];
-      latch_after[r]  = (result.bits != '0);
-      latch_from[r]   = cycle + 1;
-      if (result.valid != result.valid_before) valid_at_update[r] = result.updates;
+    // fault level: a DC fault holds it up to a passing DC check at which nothing fails
+    if (r < NUM_RES) begin
+      if (!result.uncertain) begin
+        if (result.bits != '0) push_event(r, result.bits, 1'b1);
+        dc_hold[r] = result.bits[RES_FAULT_DC] ||
+            (dc_hold[r] && (result.bits != '0 || !result.dc_checked));
+        latch_before[r] = (cycle >= latch_from[r]) ? latch_after[r] : latch_before[r];
+        latch_after[r] = (result.bits != '0) || dc_hold[r];
+        latch_from[r] = cycle + 1;
+        if (result.valid != result.valid_before) valid_at_update[r] = result.updates;
+      end else begin
+        loose_until[r] = cycle + 1;
+        resync_at[r] = cycle + 2;
+        loose_seen[r] = '0;
+        loose_dc_checked[r] = result.dc_checked;
+      end
+      if (result.dc_checked) begin
+        dc_word[r] = {dc_half(result.dc_cos), dc_half(result.dc_sin)};
+        if ((result.dc_sin >>> 8) > 32767 || (result.dc_sin >>> 8) < -32768) dc_saturated++;
+        if ((result.dc_cos >>> 8) > 32767 || (result.dc_cos >>> 8) < -32768) dc_saturated++;
+      end
+      if (res.channel_fault[r] === 1'b1 && prev_chan[r] !== 1'b1) chan_meets++;
     end else begin
-      loose_until[r] = cycle + 1;
-      resync_at[r]   = cycle + 2;
-      loose_seen[r]  = '0;
+      obs_bits_seen[r-NUM_RES] |= result.bits;
+      emf_word[r-NUM_RES] = {q15(entry.sample.data_sin <<< 7), q15(entry.sample.data_cos <<< 7)};
+      obs_updates++;
+      if (result.uncertain) begin
+        loose_until[r] = cycle + 1;
+        resync_at[r]   = cycle + 2;
+      end
     end
     model_bits_seen[r] |= result.bits;
-    if (result.dc_checked) begin
-      dc_word[r] = {dc_half(result.dc_cos), dc_half(result.dc_sin)};
-      if ((result.dc_sin >>> 8) > 32767 || (result.dc_sin >>> 8) < -32768) dc_saturated++;
-      if ((result.dc_cos >>> 8) > 32767 || (result.dc_cos >>> 8) < -32768) dc_saturated++;
-    end
 
     status_zero[r] = 1'b0;
     status_due[r].pending = 1'b1;
@@ -786,10 +1081,11 @@ module tb_rdc;
     status_due[r].cfg = words;
     last_negative[r] = entry.sample.negative;
     last_latency[r] = latency;
-    if (res.channel_fault[r] === 1'b1 && prev_chan[r] !== 1'b1) chan_meets++;
     upd_count[r]++;
     total_updates++;
     last_update_cycle[r] = cycle;
+    last_age[r] = longint'(res.update_age);
+    last_init[r] = result.init;
   endtask
 
   function automatic logic [15:0] dc_half(input longint dc);
@@ -808,17 +1104,12 @@ module tb_rdc;
     skip_due[entry.r] = cycle + 1;
   endfunction
 
-  // samples that were not served in time, and samples of resolvers that turned off
+  // every entry leaves the model by its update, skip or drop
   task automatic check_queue_age();
-    for (int i = 0; i < queue.size(); i++) begin
-      if (cycle - queue[i].arrival > FOUR_LIMIT) serve_skip(queue[i]);
-    end
     for (int i = queue.size() - 1; i >= 0; i--) begin
-      if (cycle - queue[i].arrival > FOUR_LIMIT) begin
-        if (queue[i].sample.settled && !queue[i].optional) begin
-          fail($sformatf(
-               "sample of resolver %0d from cycle %0d not served", queue[i].r, queue[i].arrival));
-        end
+      if (cycle - queue[i].arrival > QUEUE_LIMIT) begin
+        fail($sformatf("entry of source %0d from cycle %0d not served", queue[i].r, queue[i].arrival
+             ));
         queue.delete(i);
       end
     end
@@ -826,23 +1117,40 @@ module tb_rdc;
 
   task automatic check_busy();
     bit waiting;
-    waiting = 1'b0;
+    waiting = (cycle <= engine_free);
     foreach (queue[i]) begin
-      if (queue[i].sample.settled && !queue[i].optional && queue[i].arrival < cycle) waiting = 1'b1;
+      if (queue[i].arrival < cycle && (queue[i].drop < 0 || queue[i].drop >= cycle)) waiting = 1'b1;
+      if (queue[i].started && queue[i].start + SERVE_DELAY >= cycle) waiting = 1'b1;
     end
-    if (waiting && pm.res_busy !== 1'b1) fail("res_busy low while a sample waits");
+    if (waiting && pm.res_busy !== 1'b1) fail("res_busy low while an entry waits or is served");
     if (cycle <= busy_until && pm.res_busy !== 1'b1) begin
       fail("res_busy low before the VALID cleared by the last turn-off and its event were clocked");
     end
-    if (queue.size() == 0 && bank_queue.size() == 0 && cycle - last_activity > IDLE_CYCLES &&
-        pm.res_busy !== 1'b0) begin
-      fail("res_busy high with no sample for 60 cycles");
+    for (int s = 0; s < NUM_OBS; s++) begin
+      if (res.obs_run[s] !== 1'b1 && res.obs_valid[s] === 1'b1 && pm.res_busy !== 1'b1) begin
+        fail($sformatf("res_busy low while observer slot %0d is stopped and still VALID", s));
+      end
+    end
+    if (queue.size() == 0 && bank_queue.size() == 0 && obs_plan.size() == 0 &&
+        cycle - last_activity > IDLE_CYCLES && pm.res_busy !== 1'b0) begin
+      fail("res_busy high with no entry for 60 cycles");
     end
   endtask
 
   // VALID and evt_res_valid against the state the model reached by the cycle before
   task automatic check_valid(input int r);
     if (!started || cycle <= loose_until[r] + 1) return;
+    if (r >= NUM_RES) begin
+      if (res.obs_valid[r-NUM_RES] !== valid_expected[r]) begin
+        fail($sformatf(
+             "observer slot %0d: obs_valid %b, expected %b",
+             r - NUM_RES,
+             res.obs_valid[r-NUM_RES],
+             valid_expected[r]
+             ));
+      end
+      return;
+    end
     if (res.angle_valid[r] !== valid_expected[r]) begin
       fail($sformatf(
            "resolver %0d: angle_valid %b, expected %b", r, res.angle_valid[r], valid_expected[r]));
@@ -940,13 +1248,15 @@ module tb_rdc;
 
     // state of an update the model could not decide, taken from the unit
     if (resync_at[r] == cycle) begin
+      if (loose_seen[r][RES_FAULT_DC]) dc_hold[r] = 1'b1;
+      else if (loose_seen[r] == '0 && loose_dc_checked[r]) dc_hold[r] = 1'b0;
       if (loose_seen[r] != '0) begin
         res_restart(st[r]);
         latch_after[r] = 1'b1;
       end else begin
         st[r].init = 1'b0;
         st[r].valid = res.angle_valid[r];
-        latch_after[r] = 1'b0;
+        latch_after[r] = dc_hold[r];
       end
       latch_before[r] = latch_after[r];
       latch_from[r] = cycle;
@@ -1094,6 +1404,114 @@ module tb_rdc;
     end
   endtask
 
+  // observer slot: restart while stopped, status words, no fault level
+  task automatic check_observer(input int s, input bit reset_near);
+    int r;
+    sid_word_t words[RES_STATUS_WORDS];
+    sid_word_t flags_expected;
+    sid_word_t flags_mask;
+    res_result_t result;
+    real diff;
+    r = NUM_RES + s;
+    for (int w = 0; w < RES_STATUS_WORDS; w++) words[w] = cfg.obs_status[s][w];
+
+    // an update the model could not decide: the unit's bits of that update
+    if (resync_at[r] == cycle) begin
+      if (words[RES_ST_FLAGS][RES_FLAG_NOW_LSB+:RES_FAULT_W] != '0) begin
+        res_restart(st[r]);
+      end else begin
+        st[r].init  = 1'b0;
+        st[r].valid = res.obs_valid[s];
+      end
+      valid_expected[r] = res.obs_valid[s];
+    end
+
+    // live bits: ON is the run, FAULT and the channel bit stay 0
+    if (rst_n === 1'b1 && started && cycle > loose_until[r] + 1) begin
+      flags_expected = '0;
+      flags_expected[RES_FLAG_ON] = res.obs_run[s];
+      flags_expected[RES_FLAG_VALID] = res.obs_valid[s];
+      flags_expected[RES_FLAG_ACQUIRING] = res.obs_run[s] && !res.obs_valid[s];
+      flags_mask = '0;
+      flags_mask[RES_FLAG_ON] = 1'b1;
+      flags_mask[RES_FLAG_VALID] = 1'b1;
+      flags_mask[RES_FLAG_ACQUIRING] = 1'b1;
+      flags_mask[RES_FLAG_FAULT] = 1'b1;
+      flags_mask[RES_FLAG_NOW_LSB+RES_FAULT_CHANNEL] = 1'b1;
+      flags_mask[RES_FLAG_NOW_LSB+RES_FAULT_RAIL] = 1'b1;
+      flags_mask[RES_FLAG_NOW_LSB+RES_FAULT_DC] = 1'b1;
+      if ((words[RES_ST_FLAGS] & flags_mask) !== (flags_expected & flags_mask)) begin
+        fail($sformatf(
+             "observer slot %0d: flags 0x%08h, live bits expected 0x%08h",
+             s,
+             words[RES_ST_FLAGS],
+             flags_expected
+             ));
+      end
+    end
+
+    if (status_zero[r] && started && !(rst_n !== 1'b1 && prev_rst_n === 1'b1) &&
+        !(res.update_valid === 1'b1 && res.update_obs === 1'b1 && res.update_res == s)) begin
+      flags_mask = ~(sid_word_t'(1) << RES_FLAG_ON | sid_word_t'(1) << RES_FLAG_VALID |
+                     sid_word_t'(1) << RES_FLAG_ACQUIRING);
+      if (words[RES_ST_ANGLE] != 0 || words[RES_ST_SPEED] != 0 || words[RES_ST_PSI] != 0 ||
+          words[RES_ST_MAG] != 0 || words[RES_ST_ERROR] != 0 || words[RES_ST_DC] != 0 ||
+          (words[RES_ST_FLAGS] & flags_mask) != 0) begin
+        fail($sformatf("observer slot %0d: status words not zero before the first update", s));
+        status_zero[r] = 1'b0;
+      end
+    end
+
+    if (!status_due[r].pending || status_due[r].due != cycle) return;
+    status_due[r].pending = 1'b0;
+    if (reset_near) return;
+    result = status_due[r].result;
+    if (words[RES_ST_ANGLE] !== sid_word_t'(status_due[r].angle) ||
+        words[RES_ST_SPEED] !== sid_word_t'(status_due[r].speed)) begin
+      fail($sformatf(
+           "observer slot %0d: angle 0x%08h speed 0x%08h, update 0x%08h 0x%08h",
+           s,
+           words[RES_ST_ANGLE],
+           words[RES_ST_SPEED],
+           status_due[r].angle,
+           status_due[r].speed
+           ));
+    end
+    if (words[RES_ST_DC] !== emf_word[s]) begin
+      fail($sformatf(
+           "observer slot %0d: OBS_EMF 0x%08h, expected 0x%08h", s, words[RES_ST_DC], emf_word[s]));
+    end
+    if (result.uncertain) return;
+    diff = res_abs(res_signed(real'(words[RES_ST_PSI]) - result.psi));
+    if (diff / 65536.0 > psi_err_max) psi_err_max = diff / 65536.0;
+    if (diff > RES_ANGLE_TOL) begin
+      fail($sformatf(
+           "observer slot %0d: psi 0x%08h, model 0x%08h",
+           s,
+           words[RES_ST_PSI],
+           longint'(result.psi) & 64'hFFFF_FFFF
+           ));
+    end
+    diff = res_abs(real'(words[RES_ST_MAG][24:0]) - result.mag);
+    if (diff > result.mag / 4096.0 + 4.0) begin
+      fail($sformatf("observer slot %0d: M %0d, model %0.1f", s, words[RES_ST_MAG][24:0], result.mag
+           ));
+    end
+    flags_expected = '0;
+    flags_expected[RES_FLAG_ON] = res.obs_run[s];
+    flags_expected[RES_FLAG_VALID] = res.obs_valid[s];
+    flags_expected[RES_FLAG_SETTLED] = 1'b1;
+    flags_expected[RES_FLAG_ACQUIRING] = res.obs_run[s] && !res.obs_valid[s];
+    flags_expected[RES_FLAG_NOW_LSB+:RES_FAULT_W] = result.bits;
+    flags_expected[RES_FLAG_UPDATES_LSB+:16] = 16'(result.updates);
+    if (words[RES_ST_FLAGS] !== flags_expected) begin
+      fail(
+          $sformatf(
+          "observer slot %0d: flags 0x%08h, expected 0x%08h", s, words[RES_ST_FLAGS], flags_expected
+          ));
+    end
+  endtask
+
   task automatic monitor();
     bit running_on;
     bit running;
@@ -1101,7 +1519,7 @@ module tb_rdc;
     running_on = (rst_n === 1'b1) && (cfg.res_on != '0);
     running = prev_running && (rst_n === 1'b1);
     reset_near = (rst_n !== 1'b1) || (prev_rst_n !== 1'b1) || !started;
-    for (int r = 0; r < NUM_RES; r++) check_valid(r);
+    for (int r = 0; r < NUM_SRC; r++) check_valid(r);
 
     // a core reset empties the queue and restarts every resolver
     if (rst_n !== 1'b1) begin
@@ -1109,12 +1527,14 @@ module tb_rdc;
       queue.delete();
       bank_queue.delete();
       evts.delete();
-      tb_pending = 1'b0;
-      for (int r = 0; r < NUM_RES; r++) begin
+      tb_pending  = 1'b0;
+      engine_free = 0;
+      for (int r = 0; r < NUM_SRC; r++) begin
         model_reset_resolver(r);
         status_zero[r] = 1'b1;
         dc_word[r] = '0;
       end
+      for (int s = 0; s < NUM_OBS; s++) emf_word[s] = '0;
     end
 
     // turn-on and turn-off
@@ -1126,7 +1546,26 @@ module tb_rdc;
       if (rst_n === 1'b1 && !cfg.res_on[r] && prev_on[r]) begin
         model_reset_resolver(r);
         foreach (marks[i]) if (marks[i].r == r) marks[i].optional = 1'b1;
-        foreach (queue[i]) if (queue[i].r == r) queue[i].optional = 1'b1;
+        foreach (queue[i]) begin
+          if (queue[i].r == r) begin
+            queue[i].optional = 1'b1;
+            if (queue[i].drop < 0) queue[i].drop = cycle;
+          end
+        end
+      end
+    end
+
+    // an observer slot is held restarted while its run is low
+    for (int s = 0; s < NUM_OBS; s++) begin
+      if (res.obs_run[s] !== 1'b1 && prev_run[s] === 1'b1) last_activity = cycle;
+      if (rst_n === 1'b1 && res.obs_run[s] !== 1'b1) begin
+        model_reset_resolver(NUM_RES + s);
+        foreach (queue[i]) begin
+          if (queue[i].r == NUM_RES + s) begin
+            queue[i].optional = 1'b1;
+            if (queue[i].drop < 0) queue[i].drop = cycle;
+          end
+        end
       end
     end
 
@@ -1134,6 +1573,7 @@ module tb_rdc;
 
     if (rst_n === 1'b1) begin
       check_marks();
+      engine_step();
       check_arrivals();
       check_update();
       check_queue_age();
@@ -1147,8 +1587,9 @@ module tb_rdc;
       check_resolver(r, reset_near);
       check_status(r, reset_near);
     end
+    for (int s = 0; s < NUM_OBS; s++) check_observer(s, reset_near);
 
-    for (int r = 0; r < NUM_RES; r++) take_valid(r);
+    for (int r = 0; r < NUM_SRC; r++) take_valid(r);
 
     // RES_STATE
     if (rst_n === 1'b1 && started) begin
@@ -1181,6 +1622,8 @@ module tb_rdc;
     prev_chan = res.channel_fault;
     prev_av = res.angle_valid;
     prev_fault = res.fault;
+    prev_run = res.obs_run;
+    prev_obs_valid = res.obs_valid;
     prev2_running = prev_running;
     prev_running = running_on;
     prev_phase_running = running;
@@ -1235,6 +1678,21 @@ module tb_rdc;
     tb_ampl = 16'h4000;
     tb_pending = 1'b0;
     tb_channel_fault = '0;
+    tb_run = '0;
+    obs_plan.delete();
+    for (int s = 0; s < NUM_OBS; s++) begin
+      tb_obs_cfg[s][RES_CFG_KP] = {11'd0, 5'd0, 16'h8000};
+      tb_obs_cfg[s][RES_CFG_KI] = {11'd0, 5'd6, 16'h8000};
+      tb_obs_cfg[s][RES_CFG_MAG] = {16'h2000, 16'h0010};
+      tb_obs_cfg[s][RES_CFG_DC] = '0;
+      tb_obs_cfg[s][RES_CFG_TRACK] = track_word(16'h0800, 3);
+      tb_obs_cfg[s][RES_CFG_ACQ] = '0;
+      tb_obs_cfg[s][RES_CFG_SPEED] = 32'h7FFF_FFFF;
+      tb_obs_cfg[s][RES_CFG_SPEED+1] = '0;
+      obs_angle[s] = 0.3 + 0.2 * s;
+      obs_speed[s] = (s % 2 == 0) ? 2.0e-7 : -1.5e-7;
+      obs_mag[s] = 200000.0;
+    end
     for (int r = 0; r < NUM_RES; r++) begin
       tb_set[r] = set_word(64, 500 + 300 * r);
       tb_set_shadow[r] = tb_set[r];
@@ -1728,6 +2186,582 @@ module tb_rdc;
     if (fault_events[0] != 0) fail("the skipped stamps raised a fault");
   endtask
 
+  // A DC level holds the fault level up to a negative-peak update whose DC check passes. The level
+  // is watched in every cycle: one open winding gives exactly one rising edge.
+  int fault_rises;
+  bit fault_watch;
+  bit fault_watch_prev;
+
+  always @(monitor_done) begin
+    if (fault_watch && prev_fault[0] === 1'b1 && !fault_watch_prev) fault_rises++;
+    fault_watch_prev = (prev_fault[0] === 1'b1);
+  end
+
+  task automatic wait_level(input bit value, input longint limit);
+    longint start;
+    start = cycle;
+    while (prev_fault[0] !== value && cycle - start < limit) wait_cycles(1);
+    if (prev_fault[0] !== value)
+      fail($sformatf("fault level not %b after %0d cycles", value, limit));
+  endtask
+
+  task automatic test_dc_hold();
+    longint updates_before;
+    setup(20000, 20);
+    tb_on = 8'b0000_0011;
+    reacquire(0);
+
+    // a lasting DC level: one trip, the level high over every positive-peak update
+    after_update(0);
+    fault_rises = 0;
+    fault_watch_prev = 1'b0;
+    fault_watch = 1'b1;
+    src_dc_sin[0] = 100000;
+    wait_level(1'b1, 50_000);
+    updates_before = upd_count[0];
+    while (upd_count[0] < updates_before + 8) begin
+      wait_cycles(1);
+      if (prev_fault[0] !== 1'b1) begin
+        fail("DC: fault level fell while the DC level lasted");
+        break;
+      end
+    end
+    $display("rdc_dc_hold: %0d rising edges of the fault level over %0d updates with the DC level",
+             fault_rises, upd_count[0] - updates_before + 1);
+    if (fault_rises != 1) fail($sformatf("DC: %0d trips, expected 1", fault_rises));
+
+    // the level falls only after a negative-peak update with a passing DC check
+    after_update(0);
+    src_dc_sin[0]  = 0;
+    updates_before = upd_count[0];
+    wait_level(1'b0, 50_000);
+    $display("rdc_dc_hold: level fell %0d updates after the DC level went, at a %s peak",
+             upd_count[0] - updates_before, last_negative[0] ? "negative" : "positive");
+    if (!last_negative[0]) fail("DC: the level fell at a positive-peak update");
+    if (upd_count[0] - updates_before != 2) fail("DC: the level did not fall at the first pair");
+    if (fault_rises != 1) fail("DC: the level rose again");
+    reacquire(0);
+
+    // a skipped positive peak leaves the next negative update without a DC check
+    after_update(0);
+    src_dc_cos[0] = -100000;
+    wait_level(1'b1, 50_000);
+    after_update(0);
+    src_dc_cos[0] = 0;
+    begin
+      automatic longint marks_before = mark_count[0];
+      src_settled[0] = 1'b0;
+      while (mark_count[0] == marks_before) wait_cycles(1);
+      src_settled[0] = 1'b1;
+    end
+    updates_before = upd_count[0];
+    wait_level(1'b0, 100_000);
+    $display("rdc_dc_hold: after a skipped positive peak the level fell %0d updates later",
+             upd_count[0] - updates_before);
+    if (upd_count[0] - updates_before != 3) fail("DC: a negative update without a pair released");
+    if (fault_rises != 2)
+      fail($sformatf("DC: %0d trips after two faults, expected 2", fault_rises));
+    reacquire(0);
+
+    // a DC_LIMIT of 0 makes the next pair pass
+    after_update(0);
+    src_dc_sin[0] = 100000;
+    wait_level(1'b1, 50_000);
+    after_update(0);
+    tb_cfg[0][RES_CFG_DC] = '0;
+    updates_before = upd_count[0];
+    wait_level(1'b0, 50_000);
+    if (upd_count[0] - updates_before != 2) fail("DC: DC_LIMIT 0 did not release at the next pair");
+    src_dc_sin[0] = 0;
+    tb_cfg[0][RES_CFG_DC] = 32'(16'h0100) | (32'd1 << RES_DC_RAIL_CHECK);
+    reacquire(0);
+
+    // a turn-off clears the held level
+    after_update(0);
+    src_dc_sin[0] = 100000;
+    wait_level(1'b1, 50_000);
+    tb_on = 8'b0000_0010;
+    wait_cycles(2);
+    src_dc_sin[0] = 0;
+    if (prev_fault[0] !== 1'b0) fail("DC: level kept by a resolver that is off");
+    tb_on = 8'b0000_0011;
+    reacquire(0);
+    wait_updates(0, 2, 100_000);
+    if (prev_fault[0] !== 1'b0) fail("DC: the held level came back after the turn-off");
+    fault_watch = 1'b0;
+    if (fault_events[1] != 0) fail("resolver 1 raised faults");
+  endtask
+
+  // A peak before the turn-on gives no stamp and no mark, even with its stamp after the turn-on.
+  // The marks are checked strictly by the monitor; here the first stamp is checked as well.
+  task automatic test_first_mark();
+    int offsets[$];
+    longint period;
+    period = 20000;
+    setup(20000, 20);
+    for (int r = 0; r < NUM_RES; r++) begin
+      tb_set[r] = set_word(64, 4000);
+      tb_set_shadow[r] = tb_set[r];
+    end
+    tb_on = 8'b0000_0010;
+    wait_updates(1, 2, 100_000);
+    offsets = '{-1, 0, 1, 2, 1999, 3998, 3999, 4000, 4001, 9999, 10000, 10001};
+    foreach (offsets[k]) begin
+      automatic longint peak;
+      automatic longint turn_on;
+      automatic longint first_peak;
+      automatic longint stamp;
+      tb_on = 8'b0000_0010;
+      wait_cycles(3);
+      while (last_peak < 0 || exc_x != period / 4) wait_cycles(1);
+      peak = cycle - 1 + period;
+      turn_on = peak + offsets[k];
+      while (cycle < turn_on) wait_cycles(1);
+      tb_on = 8'b0000_0011;
+      wait_updates(0, 1, 100_000);
+      first_peak = peak;
+      while (first_peak < turn_on) first_peak += period / 2;
+      stamp = last_update_cycle[0] - longint'(last_age[0]);
+      $display(
+          "rdc_first_mark: turned on %0d cycles from the peak: first stamp %0d cycles after the peak",
+          offsets[k], stamp - peak);
+      if (stamp != first_peak + 4000) begin
+        fail($sformatf(
+             "turned on %0d cycles from the peak: first stamp of the peak %0d, expected %0d",
+             offsets[k],
+             stamp - 4000 - peak,
+             first_peak - peak
+             ));
+      end
+    end
+  endtask
+
+  // observer entries: one cycle of the interface can carry one entry
+  bit obs_cycle_taken[longint];
+  longint obs_last_stamp[NUM_OBS];
+  longint obs_last_plan[NUM_OBS];
+
+  function automatic longint free_obs_cycle(input longint at);
+    longint slot_cycle;
+    slot_cycle = at;
+    while (obs_cycle_taken.exists(slot_cycle)) slot_cycle++;
+    obs_cycle_taken[slot_cycle] = 1'b1;
+    return slot_cycle;
+  endfunction
+
+  // An entry at or after cycle at, behind the entries planned for its slot, with an age that keeps
+  // the slot's stamps rising as the datapath's do.
+  function automatic longint plan_obs_after(input int s, input longint at, input int age_max);
+    longint when;
+    longint room;
+    int age;
+    when = free_obs_cycle((at > obs_last_plan[s]) ? at : obs_last_plan[s] + 1);
+    obs_last_plan[s] = when;
+    room = when - obs_last_stamp[s] - 1;
+    age = (room < 0) ? 0 : $urandom_range((room < age_max) ? int'(room) : age_max);
+    obs_last_stamp[s] = when - age;
+    plan_obs(s, when, age);
+    return when;
+  endfunction
+
+  // the cycle of the next valid of four coincident resolver samples
+  task automatic wait_burst(output longint at);
+    at = -1;
+    while (at < 0) begin
+      foreach (bank_queue[i]) begin
+        automatic int same = 0;
+        foreach (bank_queue[j]) if (bank_queue[j].cycle == bank_queue[i].cycle) same++;
+        if (same == 4 && bank_queue[i].cycle > cycle + 1) at = bank_queue[i].cycle;
+      end
+      if (at < 0) wait_cycles(1);
+    end
+  endtask
+
+  task automatic test_obs_alone();
+    longint when;
+    setup(20000, 20);
+    tb_run = 4'b0001;
+
+    // lone entries of slot 0 until VALID
+    for (int k = 0; k < 12; k++) begin
+      void'(plan_obs_after(0, cycle + 5, 200));
+      wait_cycles(1000);
+    end
+    if (prev_obs_valid[0] !== 1'b1) fail("slot 0 not VALID after 12 updates");
+
+    // a saturated age
+    wait_cycles(70_000);
+    when = free_obs_cycle(cycle + 5);
+    obs_last_stamp[0] = when - 65535;
+    plan_obs(0, when, 65535);
+    wait_cycles(1000);
+    if (last_age[NUM_RES] != 65535) fail("age of an entry with age 65535 not saturated");
+
+    // every slot, one entry at a time
+    tb_run = 4'b1111;
+    for (int k = 0; k < 120; k++) begin
+      void'(plan_obs_after(k % NUM_OBS, cycle + 5, 100));
+      wait_cycles(250);
+    end
+
+    // four slots in four consecutive cycles, each waiting for the ones before
+    for (int k = 0; k < 20; k++) begin
+      for (int s = 0; s < NUM_OBS; s++) void'(plan_obs_after(s, cycle + 5 + s, 50));
+      wait_cycles(1500);
+    end
+
+    // the corners of the sample range, with the magnitude window and the tracking check open
+    tb_obs_cfg[1][RES_CFG_MAG]   = '0;
+    tb_obs_cfg[1][RES_CFG_TRACK] = track_word(16'h0000, 3);
+    plan_obs_raw(1, free_obs_cycle(cycle + 5), 32'sh8000_0000, 32'sh8000_0000, 0);
+    wait_cycles(100);
+    plan_obs_raw(1, free_obs_cycle(cycle + 5), 32'sh7FFF_FFFF, 32'sh8000_0000, 0);
+    wait_cycles(100);
+    plan_obs_raw(1, free_obs_cycle(cycle + 5), 32'sh0000_1000, 32'sh7FFF_FFFF, 0);
+    wait_cycles(100);
+    obs_last_stamp[1] = cycle;
+    for (int s = 0; s < NUM_OBS; s++) begin
+      if (prev_obs_valid[s] !== 1'b1) fail($sformatf("slot %0d not VALID", s));
+    end
+    $display(
+        "rdc_obs_alone: %0d observer updates, lone update latency max %0d cycles over %0d (limit %0d)",
+        obs_updates, obs_lone_max, obs_lone_count, LONE_LIMIT);
+    if (obs_lone_count < 100) fail("too few lone observer updates");
+  endtask
+
+  task automatic test_obs_mixed();
+    longint at;
+    setup(20000, 20);
+    for (int r = 0; r < 4; r++) begin
+      tb_set[r] = set_word(64, 1000);
+      tb_set_shadow[r] = tb_set[r];
+    end
+    tb_on  = 8'b0000_1111;
+    tb_run = 4'b1111;
+
+    // an observer entry in the cycle of four coincident resolver samples
+    for (int k = 0; k < 12; k++) begin
+      wait_burst(at);
+      when_planned(k % NUM_OBS, at);
+      wait_cycles(300);
+    end
+    $display(
+        "rdc_obs_mixed: observer entry behind four resolver samples: max %0d cycles over %0d (limit %0d)",
+        obs_five_max, obs_five_count, FOUR_LIMIT);
+    if (obs_five_count < 10) fail("too few observer entries behind four resolver samples");
+
+    // staggered resolvers and observer entries at random
+    for (int r = 0; r < 4; r++) tb_set_shadow[r] = set_word(64, 100 + 1100 * r);
+    commit_set(20000);
+    for (int k = 0; k < 600; k++) begin
+      void'(plan_obs_after($urandom_range(NUM_OBS - 1), cycle + 2 + $urandom_range(20), 200));
+      wait_cycles($urandom_range(150, 10));
+    end
+    wait_cycles(500);
+    $display("rdc_obs_mixed: %0d observer and %0d resolver updates, %0d entries replaced",
+             obs_updates, total_updates - obs_updates, obs_replaced);
+    $display(
+        "rdc_obs_mixed: largest latency %0d cycles (limit %0d), lone observer %0d, last of four resolvers %0d",
+        latency_max, QUEUE_LIMIT, obs_lone_max, four_latency_max);
+  endtask
+
+  task automatic when_planned(input int s, input longint at);
+    longint when;
+    when = free_obs_cycle(at);
+    if (when != at) fail("bench: the burst cycle already carries an observer entry");
+    obs_last_stamp[s] = when - 20;
+    obs_last_plan[s]  = when;
+    plan_obs(s, when, 20);
+  endtask
+
+  // A second entry replaces the waiting one in its place, up to the cycle in which that one starts.
+  task automatic test_obs_replace();
+    longint at;
+    longint start;
+    longint replaced_before;
+    longint updates_before;
+    longint order_first;
+    setup(20000, 20);
+    for (int r = 0; r < 4; r++) begin
+      tb_set[r] = set_word(64, 1000);
+      tb_set_shadow[r] = tb_set[r];
+    end
+    tb_on  = 8'b0000_1111;
+    tb_run = 4'b0011;
+
+    // slot 0, slot 1, then slot 0 again: the new entry of slot 0 keeps the place ahead of slot 1
+    wait_burst(at);
+    replaced_before = obs_replaced;
+    updates_before = upd_count[NUM_RES];
+    obs_angle[0] = 0.1;
+    plan_obs(0, free_obs_cycle(at + 1), 0);
+    plan_obs(1, free_obs_cycle(at + 2), 0);
+    obs_angle[0] = 0.6;
+    plan_obs(0, free_obs_cycle(at + 3), 0);
+    obs_last_stamp[0] = at + 3;
+    obs_last_stamp[1] = at + 2;
+    wait_cycles(400);
+    order_first = last_update_cycle[NUM_RES];
+    if (obs_replaced != replaced_before + 1) fail("the second entry of slot 0 replaced nothing");
+    if (upd_count[NUM_RES] != updates_before + 1) fail("slot 0: the replaced entry was served");
+    if (order_first >= last_update_cycle[NUM_RES+1]) fail("slot 0 lost its place to slot 1");
+
+    // a second entry one cycle before, in and one cycle after the cycle in which the first starts
+    for (int offset = -1; offset <= 1; offset++) begin
+      wait_burst(at);
+      replaced_before = obs_replaced;
+      updates_before  = upd_count[NUM_RES];
+      plan_obs(0, free_obs_cycle(at + 1), 0);
+      start = at + 1 + 4 * JOB_CYCLES;
+      plan_obs(0, free_obs_cycle(start + offset), 0);
+      obs_last_stamp[0] = start + offset;
+      wait_cycles(400);
+      $display(
+          "rdc_obs_replace: second entry %0d cycles from the start of the first: %0d replaced, %0d updates",
+          offset, obs_replaced - replaced_before, upd_count[NUM_RES] - updates_before);
+      if ((obs_replaced - replaced_before) != ((offset < 0) ? 1 : 0) ||
+          (upd_count[NUM_RES] - updates_before) != ((offset < 0) ? 1 : 2)) begin
+        fail($sformatf("second entry %0d cycles from the start of the first", offset));
+      end
+    end
+    $display("rdc_obs_replace: %0d entries replaced, %0d observer updates", obs_replaced,
+             obs_updates);
+  endtask
+
+  // A slot whose run is low drops its entries and is held restarted.
+  task automatic test_obs_run();
+    longint at;
+    longint updates_before;
+    setup(20000, 20);
+    tb_run = 4'b0001;
+    for (int k = 0; k < 5; k++) begin
+      void'(plan_obs_after(0, cycle + 5, 100));
+      wait_cycles(600);
+    end
+    if (prev_obs_valid[0] !== 1'b1) fail("slot 0 not VALID");
+
+    // entries while the run is low are dropped
+    tb_run = 4'b0000;
+    wait_cycles(3);
+    if (prev_obs_valid[0] !== 1'b0) fail("VALID kept with the run low");
+    updates_before = upd_count[NUM_RES];
+    for (int k = 0; k < 3; k++) begin
+      void'(plan_obs_after(0, cycle + 5, 100));
+      wait_cycles(300);
+    end
+    if (upd_count[NUM_RES] != updates_before) fail("update of a slot whose run is low");
+    if (obs_dropped != 3) fail($sformatf("%0d entries dropped, expected 3", obs_dropped));
+
+    // the next entry initializes
+    tb_run = 4'b0001;
+    obs_angle[0] += 0.3;
+    void'(plan_obs_after(0, cycle + 5, 100));
+    wait_cycles(300);
+    if (upd_count[NUM_RES] != updates_before + 1) fail("no update after the run rose");
+    if (!last_init[NUM_RES]) fail("the first update after the run rose did not initialize");
+
+    // the run falls while the entry waits, while it is in progress, in its last cycle and in its
+    // serve cycle: no update in every case
+    tb_on = 8'b0000_1111;
+    for (int r = 0; r < 4; r++) begin
+      tb_set[r] = set_word(64, 1000);
+      tb_set_shadow[r] = tb_set[r];
+    end
+    for (int k = 0; k < 4; k++) begin
+      wait_burst(at);
+      void'(plan_obs_after(0, at + 1, 10));
+      while (cycle < at + 3) wait_cycles(1);
+      updates_before = upd_count[NUM_RES];
+      begin
+        automatic longint start = at + 1 + 4 * JOB_CYCLES;
+        automatic longint fall[4] = '{at + 50, start + 10, start + JOB_CYCLES, start + SERVE_DELAY};
+        while (cycle < fall[k]) wait_cycles(1);
+      end
+      tb_run = 4'b0000;
+      wait_cycles(1);
+      tb_run = 4'b0001;
+      wait_cycles(300);
+      if (upd_count[NUM_RES] != updates_before) begin
+        fail($sformatf("run fall %0d: update of the dropped entry", k));
+      end
+    end
+
+    // a one-cycle low run on a VALID slot restarts it
+    tb_on = '0;
+    for (int k = 0; k < 5; k++) begin
+      void'(plan_obs_after(0, cycle + 5, 100));
+      wait_cycles(600);
+    end
+    if (prev_obs_valid[0] !== 1'b1) fail("slot 0 not VALID");
+    tb_run = 4'b0000;
+    wait_cycles(1);
+    tb_run = 4'b0001;
+    wait_cycles(2);
+    if (prev_obs_valid[0] !== 1'b0) fail("VALID kept over a one-cycle low run");
+
+    // every slot VALID, then every run low as at a park
+    tb_run = 4'b1111;
+    for (int k = 0; k < 24; k++) begin
+      void'(plan_obs_after(k % NUM_OBS, cycle + 5, 50));
+      wait_cycles(200);
+    end
+    if (prev_obs_valid !== 4'b1111) fail("not every slot VALID");
+    tb_run = 4'b0000;
+    wait_cycles(3);
+    if (prev_obs_valid !== 4'b0000) fail("VALID kept after every run fell");
+    wait_cycles(100);
+    $display("rdc_obs_run: %0d entries dropped, %0d observer updates", obs_dropped, obs_updates);
+  endtask
+
+  // Failing checks of a slot restart its acquisition and raise nothing else.
+  task automatic expect_obs_restart(input int s, input int bit_index, input string name);
+    obs_bits_seen[s] = '0;
+    for (int k = 0; k < 3; k++) begin
+      void'(plan_obs_after(s, cycle + 5, 50));
+      wait_cycles(600);
+    end
+    if (!obs_bits_seen[s][bit_index]) fail($sformatf("%s: no %s bit", name, name));
+    if (prev_obs_valid[s] !== 1'b0) fail($sformatf("%s: VALID kept", name));
+    $display("rdc_obs_checks: %s: bits 0x%02h, VALID cleared", name, obs_bits_seen[s]);
+  endtask
+
+  task automatic obs_reacquire(input int s);
+    for (int k = 0; k < 8 && prev_obs_valid[s] !== 1'b1; k++) begin
+      void'(plan_obs_after(s, cycle + 5, 50));
+      wait_cycles(600);
+    end
+    if (prev_obs_valid[s] !== 1'b1) fail($sformatf("slot %0d did not reacquire", s));
+  endtask
+
+  bit resolver_faults_seen;
+
+  always @(monitor_done) begin
+    for (int r = 0; r < NUM_RES; r++) begin
+      if (cfg.evt_res_fault[r] != '0 || res.fault[r] !== 1'b0) resolver_faults_seen = 1'b1;
+    end
+  end
+
+  task automatic test_obs_checks();
+    setup(20000, 20);
+    resolver_faults_seen = 1'b0;
+    tb_run = 4'b0001;
+    obs_reacquire(0);
+
+    obs_mag[0] = 2000.0;
+    expect_obs_restart(0, RES_FAULT_MAG_LOW, "MAG_LOW");
+    obs_mag[0] = 200000.0;
+    obs_reacquire(0);
+    obs_mag[0] = 4.0e6;
+    expect_obs_restart(0, RES_FAULT_MAG_HIGH, "MAG_HIGH");
+    obs_mag[0] = 200000.0;
+    obs_reacquire(0);
+    obs_angle[0] += 0.25;
+    obs_bits_seen[0] = '0;
+    void'(plan_obs_after(0, cycle + 5, 50));
+    wait_cycles(600);
+    if (!obs_bits_seen[0][RES_FAULT_TRACK] || prev_obs_valid[0] !== 1'b0) fail("TRACK");
+    obs_reacquire(0);
+    tb_obs_cfg[0][RES_CFG_SPEED] = 32'd1000;
+    expect_obs_restart(0, RES_FAULT_SPEED, "SPEED");
+    tb_obs_cfg[0][RES_CFG_SPEED] = 32'h7FFF_FFFF;
+    obs_reacquire(0);
+    tb_obs_cfg[0][RES_CFG_TRACK] = track_word(16'h0800, 20);
+    tb_obs_cfg[0][RES_CFG_ACQ]   = 32'd2;
+    obs_angle[0] += 0.25;
+    expect_obs_restart(0, RES_FAULT_ACQ, "ACQ");
+    tb_obs_cfg[0][RES_CFG_ACQ]   = '0;
+    tb_obs_cfg[0][RES_CFG_TRACK] = track_word(16'h0800, 3);
+    obs_reacquire(0);
+
+    // RAIL and DC do not apply, whatever word 3 holds; limits of 0 disable their checks
+    tb_obs_cfg[0][RES_CFG_DC] = 32'h0001_0001;
+    tb_obs_cfg[0][RES_CFG_MAG] = '0;
+    tb_obs_cfg[0][RES_CFG_SPEED] = '0;
+    tb_obs_cfg[0][RES_CFG_TRACK] = track_word(16'h0000, 3);
+    obs_bits_seen[0] = '0;
+    obs_mag[0] = 2000.0;
+    for (int k = 0; k < 3; k++) begin
+      void'(plan_obs_after(0, cycle + 5, 50));
+      wait_cycles(600);
+    end
+    obs_angle[0] += 0.25;
+    obs_mag[0] = 4.0e6;
+    for (int k = 0; k < 3; k++) begin
+      void'(plan_obs_after(0, cycle + 5, 50));
+      wait_cycles(600);
+    end
+    if (obs_bits_seen[0] != '0 || prev_obs_valid[0] !== 1'b1) fail("a disabled check failed");
+    if (resolver_faults_seen) fail("an observer check raised a resolver fault or event");
+  endtask
+
+  // 10,000 random observer updates beside resolver traffic, against the double-precision model
+  task automatic test_obs_random();
+    longint target;
+    longint next_entry[NUM_OBS];
+    target = 10000;
+    void'($value$plusargs("updates=%d", target));
+    setup(20000, 20);
+    for (int r = 0; r < 4; r++) begin
+      tb_cfg[r][RES_CFG_MAG] = '0;
+      tb_cfg[r][RES_CFG_DC] = '0;
+      tb_cfg[r][RES_CFG_TRACK] = track_word(16'hFFFF, 2);
+      tb_cfg[r][RES_CFG_SPEED] = '0;
+      tb_set[r] = set_word($urandom_range(256, 16), $urandom_range(4999));
+      tb_set_shadow[r] = tb_set[r];
+    end
+    for (int s = 0; s < NUM_OBS; s++) begin
+      tb_obs_cfg[s][RES_CFG_MAG] = '0;
+      tb_obs_cfg[s][RES_CFG_TRACK] = track_word(16'hFFFF, $urandom_range(4, 1));
+      tb_obs_cfg[s][RES_CFG_SPEED] = '0;
+      next_entry[s] = cycle + $urandom_range(1000);
+    end
+    tb_on  = 8'b0000_1111;
+    tb_run = 4'b1111;
+    while (obs_updates < target) begin
+      for (int s = 0; s < NUM_OBS; s++) begin
+        if (next_entry[s] <= cycle + 2) begin
+          random_obs_source(s);
+          void'(plan_obs_after(s, cycle + 3, ($urandom_range(9) == 0) ? 5000 : 300));
+          next_entry[s] = cycle +
+              (($urandom_range(4) == 0) ? $urandom_range(150, 10) : $urandom_range(1500, 200));
+        end
+      end
+      wait_cycles(1);
+    end
+    wait_cycles(500);
+    $display(
+        "rdc_obs_random: %0d observer updates, %0d resolver updates, %0d judged, %0d not judged",
+        obs_updates, total_updates - obs_updates, compared, uncertain_count);
+    $display(
+        "rdc_obs_random: %0d entries replaced, lone observer latency max %0d, largest latency %0d",
+        obs_replaced, obs_lone_max, latency_max);
+    $display("rdc_obs_random: largest psi error %0.3f LSB of 2^-16 turn (limit 2)", psi_err_max);
+    $display("rdc_obs_random: largest theta' error %0.3f LSB of 2^-16 turn (limit 2)",
+             theta_err_max);
+    $display("rdc_obs_random: largest omega' error %0.3f LSB of 2^-32 turn per cycle (limit 2)",
+             omega_err_max);
+    if (compared < total_updates * 8 / 10) fail("fewer than 80% of the updates judged");
+  endtask
+
+  // random walk of the observer sources and gains
+  function automatic void random_obs_source(input int s);
+    int pick;
+    pick = $urandom_range(99);
+    if (pick < 8) begin
+      obs_angle[s] = urand();
+    end else if (pick < 20) begin
+      obs_angle[s] += (urand() - 0.5) * 0.02;
+    end else if (pick < 30) begin
+      obs_speed[s] = (urand() - 0.5) * 2.0 ** (-real'($urandom_range(24, 9)));
+      obs_angle[s] = urand() - obs_speed[s] * real'(cycle);
+    end
+    if ($urandom_range(9) == 0) obs_mag[s] = 6000.0 * (2.0 ** (urand() * 11.2));
+    if ($urandom_range(7) == 0) begin
+      tb_obs_cfg[s][RES_CFG_KP] = {11'd0, 5'($urandom_range(8)), 16'($urandom)};
+      tb_obs_cfg[s][RES_CFG_KI] = {11'd0, 5'($urandom_range(16, 4)), 16'($urandom)};
+    end
+  endfunction
+
   task automatic test_reset();
     setup(20000, 20);
     for (int r = 0; r < 4; r++) begin
@@ -1830,9 +2864,33 @@ module tb_rdc;
     bank_d = DIV_MIN;
     rst_n = 1'b0;
     tb_rst_n = 1'b0;
+    engine_free = 0;
+    last_peak = -1;
+    prev_run = '0;
+    prev_obs_valid = '0;
+    obs_replaced = 0;
+    obs_dropped = 0;
+    obs_updates = 0;
+    obs_entries = 0;
+    obs_lone_max = 0;
+    obs_lone_count = 0;
+    obs_five_max = 0;
+    obs_five_count = 0;
+    for (int s = 0; s < NUM_OBS; s++) begin
+      obs_bits_seen[s] = '0;
+      emf_word[s] = '0;
+      obs_last_stamp[s] = -100_000;
+      obs_last_plan[s] = -1;
+    end
     for (int r = 0; r < NUM_RES; r++) begin
+      dc_hold[r] = 1'b0;
+      loose_dc_checked[r] = 1'b0;
+    end
+    for (int r = 0; r < NUM_SRC; r++) begin
       upd_count[r] = 0;
       last_update_cycle[r] = 0;
+      last_age[r] = 0;
+      last_init[r] = 1'b0;
       last_dt[r] = 0;
       last_negative[r] = 1'b0;
       last_latency[r] = 0;
@@ -1860,7 +2918,9 @@ module tb_rdc;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     watchdog_limit = WATCHDOG_DEFAULT;
-    if (test_name == "rdc_track_random") watchdog_limit = 60_000_000;
+    if (test_name == "rdc_track_random" || test_name == "rdc_obs_random") begin
+      watchdog_limit = 60_000_000;
+    end
     void'($value$plusargs("watchdog=%d", watchdog_limit));
     setup(20000, 20);
 
@@ -1872,6 +2932,14 @@ module tb_rdc;
       "rdc_skip": test_skip();
       "rdc_reset": test_reset();
       "rdc_stamp_meet": test_stamp_meet();
+      "rdc_dc_hold": test_dc_hold();
+      "rdc_first_mark": test_first_mark();
+      "rdc_obs_alone": test_obs_alone();
+      "rdc_obs_mixed": test_obs_mixed();
+      "rdc_obs_replace": test_obs_replace();
+      "rdc_obs_run": test_obs_run();
+      "rdc_obs_checks": test_obs_checks();
+      "rdc_obs_random": test_obs_random();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_cycles(300);
