@@ -4573,7 +4573,10 @@ Demodulation
 
 The windings return the excitation delayed by the phase shift of the amplifier, the resolver and the
 cables, which software measures and programs as D in cycles. For each peak at cycle k the stamp of
-resolver r is cycle s = k + D, the centre of its demodulation window. The mark comes the data filter's
+resolver r is cycle s = k + D, the centre of its demodulation window. A resolver takes the stamps of the
+peaks in cycles in which it is on, the cycle of its turn-on included. A peak before the turn-on gives
+no stamp and no mark, even when k + D falls after the turn-on, so the first stamp of a resolver is that
+of the first peak at or after the cycle in which it turned on. The mark comes the data filter's
 group delay later, in cycle
 
   s + G, G = floor(3 x OSR x DIV / 2)
@@ -4597,9 +4600,11 @@ C = A cos(psi), A being the same for both.
 Tracking
 --------
 
-``sid_rdc`` serves the samples of all resolvers in the order of their ``res.valid`` pulses from a queue of
-four, lower r first within one cycle. At most one sample of a resolver is in flight, because its marks
-are half a period apart. A sample that is not settled is a skip: it is served without an update, and
+``sid_rdc`` serves the samples of its resolvers and the entries of its observer slots (see Sensorless
+observer) from a queue of eight, in the order of arrival, lower source first within one cycle
+(resolvers are sources 0 to 7, observer slot s is source 8 + s). The queue holds at most one waiting
+entry per source. At most one sample of a resolver is in flight, because its marks are half a period
+apart. A sample that is not settled is a skip: it is served without an update, and
 the last used stamp stays. A settled sample is an update:
 
 * The vectoring CORDIC gives psi = atan2(S, C) as an unsigned fraction of a turn, within 2^-19 turn
@@ -4619,13 +4624,22 @@ Against a double-precision evaluation of the same steps from the same samples an
 theta' agree within 2 LSB of 2^-16 turn and omega' within 2 LSB of 2^-32 turn per cycle for a KI gain KI_MANT x 2^-(16 + KI_SHIFT) up to
 2^-4 (the psi error reaches omega' scaled by that gain).
 
-For a lone resolver ``res.update_valid`` comes at most 44 cycles after its ``res.valid``, so the angle
-unit holds the new angle at most 48 cycles after the filter outputs. When four marks coincide, the
-update of the last is out at most 196 cycles after their ``res.valid``. Every update comes at most 196
-cycles after its ``res.valid``, and at most 44 cycles after it when no settled sample waits ahead of
-it; a skip takes no time. Every ``res.valid`` of a
-resolver that is on is served exactly once, as an update or a skip, in the order of arrival. A
-resolver that turns off while its sample is queued or in progress drops it, and no update is given.
+An update job occupies the tracking engine for 31 cycles and a skip for one. The job of an entry
+starts in the first cycle after its arrival in which every entry ahead of it has started and the
+engine is free, which includes the last cycle of the job before it. A waiting entry whose source is
+off in that cycle is dropped instead. The update leaves on ``res.update_valid`` 32 cycles after the
+start of its job, so 33 cycles after its ``res.valid`` or ``obs.valid`` when nothing waits ahead of
+it, and one cycle more for each skip ahead of it. The angle unit therefore holds the new angle at
+most 48 cycles after the filter outputs of a lone resolver (budget 44 cycles to the update). When four
+resolver samples arrive together, the update of the last is out 126 cycles after their ``res.valid``,
+and an observer entry that arrives with them 157 cycles after its ``obs.valid`` (budget 196 for
+both). An entry waits behind at most seven entries and one job, so every entry is served within 280
+cycles of its arrival. The lending rules allow at most four resolvers, and at most two of the other
+axes then run sensorless, so at most six sources are active and every update comes within 218 cycles.
+While no observer entry waits, every resolver update comes at most 196 cycles after its
+``res.valid`` as before. Every ``res.valid`` of a resolver that is on is served exactly once, as an
+update or a skip, in the order of arrival. A source that turns off while its entry is queued or in
+progress, or in the cycle of the update, drops it, and no update is given.
 
 Angle valid and acquisition
 ---------------------------
@@ -4690,7 +4704,12 @@ every cycle. CHANNEL is raised on ``cfg.evt_res_fault`` one cycle after the chan
 in the bits of every update made while it is present. A channel fault that is present in the cycle in
 which its resolver turns on, or in the first cycle after a core reset, appears in that cycle. A
 resolver that is off has no fault level: ``res.fault[r]`` is 0 in every cycle in which
-``cfg.res_on[r]`` is 0, the cycle of the turn-off included.
+``cfg.res_on[r]`` is 0, the cycle of the turn-off included. After a DC fault the update that ends the level must also be a
+negative-peak update whose DC check is made (its preceding positive peak was an update) and passes, so
+the level stays high over the positive-peak update that follows, over skips and over negative-peak
+updates without a pair. One open winding therefore gives one trip, and a re-arm in the half period
+after a positive-peak update does not release the axis. A DC_LIMIT of 0 makes the next DC check pass.
+A turn-off and a core reset clear the level.
 
 The host keeps RES_FAULT[r], a write-one-to-clear register that collects the bits of
 ``cfg.evt_res_fault[r]``, and sets GLB_IRQ_STATUS.RES_FAULT at every such event and
@@ -4767,7 +4786,9 @@ holds ``sid_rdc``.
    * - ``en_res``
      - any resolver on, or ``res_busy``
 
-``res_busy`` is high while ``sid_rdc`` holds a queued sample or an update in progress, and, while no
+``res_busy`` is high while an observer slot whose ``obs_run`` is low still shows VALID, so that a park
+or a disable clears every slot although the resolver domain is then gated. It is also high while
+``sid_rdc`` holds a queued sample or an update in progress, and, while no
 resolver is on, until a VALID cleared by the turn-off and its ``evt_res_valid`` pulse have been clocked,
 that is in the cycle in which the last resolver turns off and in the next one. Resolver tracking
 is position tracking, so in park the resolver domain and the filter domains of lending axes stay
@@ -4954,22 +4975,31 @@ Requests that meet
      - the fault wins: VALID is cleared
    * - channel fault and an update in the same cycle
      - both act; the fault level is high
+   * - a resolver turns off in the cycle of its update
+     - no update is given
 
 Assertions
 ----------
 
-The bound checker ``sid_rdc_checker`` states that every ``res.valid`` of a resolver that is on is served
-exactly once, that a resolver's samples are served in their order, that each is served within 200
-cycles, and that the excitation pins are 0 while no resolver is on. The bound checker
+The bound checker ``sid_rdc_checker`` states, for the twelve sources and the queue of eight, that a
+job starts only for a waiting entry, that every entry whose job has started is served exactly once
+unless its source turns off, that an observer entry that finds one of its slot waiting replaces it
+and a resolver sample never does, that the entries of a source are served in their order, that each
+is served within 280 cycles of its arrival (DEPTH x (L + 1) + L + 2 with DEPTH 8 and L = 30), that
+an update goes to a source that is on, that the queue never overflows, that pending work holds
+``res_busy``, and that the excitation pins are 0 while no resolver is on. The bound checker
 ``sid_host_checker`` states that no lending axis is enabled, that at most two axes lend, that every
 resolver-source axis names another axis that lends and no resolver is taken twice, and that the range
-check of the excitation set is current whenever a commit is decided. The same service properties are
-proved by SymbiYosys (``make formal-rdc-service``) on the service and queue submodule
-``sid_rdc_service`` at a reduced size (4 resolvers, a queue of 2, 4-step jobs) by k-induction at depth
-16: every sample is served only while outstanding and held in exactly one place, within
-DEPTH x (L + 1) + L + 2 cycles for a queue of DEPTH and jobs of L + 1 steps (L = 30 and 156 cycles at
-the real size), with its own stamp, sign and settled flag, in arrival order, and a queue slot takes at
-most one entry.
+check of the excitation set is current whenever a commit is decided. The same service
+properties are proved by SymbiYosys (``make formal-rdc-service``) on the service and queue
+submodule ``sid_rdc_service`` at a reduced size (four resolver sources, four observer sources, a
+queue of four, 4-step jobs, at most four sources on) by k-induction at depth 6: a job starts only
+for a waiting entry, every entry is served exactly once unless a newer entry of its slot replaces it
+or its source turns off, it is held in exactly one place (queue slot, job or serve pulse) with its
+own stamp, sign and settled flag, the entries keep the order of their places in the queue (lower
+source first within a cycle) and so the order of arrival per source, every entry is served within
+DEPTH x (L + 1) + L + 2 cycles of taking its place (21 cycles at the proved size, 280 at the real
+one), a queue slot takes at most one entry and no entry is lost to a full queue.
 
 Sensorless observer
 ===================
@@ -5159,29 +5189,39 @@ cause, not two. This applies to resolver-source axes too.
 Observer slots
 --------------
 
-``sid_rdc`` serves twelve sources: resolvers 0 to 7 and observer slots 8 to 11. Its queue holds eight
-entries, at most one per source, and serves them in arrival order, lower source first within one
-cycle. At most four resolvers exist, so the queue cannot overflow. An observer entry is always an
-update. Its samples are C = e_alpha and S = e_beta, each floor(e / 2^7) saturated to 25 signed bits
-(units of 2^-19 per unit), and its stamp is its arrival cycle less ``obs.age``. The vectoring CORDIC
-gives the EMF angle psi_e and the magnitude, and the type-II loop tracks psi_e with the prediction by
-counted cycles and the first-update initialization of a resolver, using the slot's own words.
+``sid_rdc`` tracks the back EMF of each sensorless axis as it tracks a resolver. The datapath sends
+an entry on ``obs`` for every control job of a sensorless axis, and observer slot s serves axis s.
+An entry of slot s is taken while ``res.obs_run[s]`` is high and dropped while it is low. Every entry
+is an update: it has no peak sign, no settled flag and no rail. Its sample is
 
-An observer entry of slot s is dropped while ``res.obs_run[s]`` is low. An entry that arrives while an
-earlier entry of its slot waits in the queue, not yet in service, replaces that entry's samples and
-stamp in its place, and the replaced entry is not served.
+  C = floor(e_alpha / 2^7), S = floor(e_beta / 2^7),
 
-The checks of an observer slot are the magnitude window, TRACK, SPEED and ACQ of a resolver; RAIL, DC
-and CHANNEL do not apply. The EMF is proportional to speed, so a failing check of an observer slot
-only restarts its acquisition as for a resolver (VALID is cleared and the next update initializes the
-loop). It raises no fault level, no ``evt_res_fault`` and no RES_FAULT bit. Its bits show in
-RES_FLAGS [15:8] of the slot. ``res.obs_valid[s]`` is the slot's VALID. While ``res.obs_run[s]`` is low
-the slot is held restarted: VALID is 0, its queued or running entry is dropped and no update is given.
+25-bit signed values in units of 2^-19 of a per-unit EMF (``e_alpha`` and ``e_beta`` carry 26
+fraction bits, so the shift never saturates), and its stamp is the arrival cycle less ``obs.age``.
+The CORDIC gives psi = atan2(S, C) and M, and the prediction, error, correction and first-update
+initialization are those of a resolver with the slot's own words. The update leaves on
+``res.update_valid`` with ``update_obs`` = 1 and ``update_res`` = s, with theta', omega' and the
+age of the stamp (``obs.age`` plus the cycles from the entry to the update, saturating at 65535).
+The entries of a slot must come with rising stamps, as the datapath sends them; an entry whose stamp
+lies before the slot's last used stamp is taken with dt = 2^24 - 1.
 
-Updates of slot s reach the angle unit on ``res.update_valid`` with ``res.update_obs`` set and
-``res.update_res`` = s, with angle, speed and age as for a resolver. ``res_busy`` stays high while a
-slot whose ``obs_run`` is low still holds VALID or an entry, until it has been cleared, so a park or a
-disable clears every slot although the resolver domain is then gated.
+An entry that arrives while an earlier entry of its slot waits in the queue takes that entry's
+place: its sample and stamp replace the waiting ones and the earlier entry is not served. An entry
+that arrives in the cycle in which the job of the earlier entry starts, or later, joins the queue
+behind the others, so a slot can have one entry in progress and one waiting.
+
+A slot checks MAG_LOW, MAG_HIGH, TRACK, SPEED and ACQ as a resolver does. RAIL, DC and CHANNEL do
+not apply, whatever word 3 holds. A failing check restarts the acquisition (VALID is cleared and the
+next update initializes the loop) and shows its bits in word 13 [15:8] of that update, but raises no
+fault level, no ``evt_res_fault`` pulse and no RES_FAULT bit. ``res.obs_valid[s]`` is the slot's
+VALID, set by the run of good updates as for a resolver; no ``evt_res_valid`` pulse belongs to it.
+
+While ``res.obs_run[s]`` is low the slot is held restarted: VALID is cleared from the next cycle, its
+queued entry and its job in progress are dropped, an update due in that cycle is not given, UPDATES
+is cleared, and the next entry initializes the loop. A single low cycle restarts the slot.
+
+The words of a slot are described under Registers. A core reset restarts every slot (VALID 0, no
+update) and drops the slots' waiting entries.
 
 Sensorless source in the angle unit
 -----------------------------------
@@ -5452,12 +5492,32 @@ in a strobed byte 0 is refused with PSLVERR, and changes nothing (REARM included
 1 and the shadow set has PRM_MODE.async_enable set. The observer needs one sample per interval, so a
 sensorless axis never samples asynchronously.
 
-Observer slot s (0 to 3) has a block of sixteen words at 0xA00 + 0x40 s. Words 0 to 6 are RW with the
-fields and masks of the resolver block (OBS_KP, OBS_KI, OBS_MAG, word 3 writable but without effect,
-OBS_TRACK, OBS_ACQ, OBS_SPEED_MAX) and reset to 0 with the host. Words 8 to 13 are RO, *core*, and
-follow the resolver status words. Word 14, OBS_EMF, is RO, *core*, with [15:0] e_alpha and [31:16]
-e_beta of the last entry as Q1.15, saturated. Words 7 and 15 are reserved: they read zero and ignore
-writes, which complete normally. Offsets 0xB00 to 0xFFF are unmapped.
+Observer slot s (0 to 3) has a block of sixteen words at 0xA00 + 0x40 s. Words 0 to 6 are RW with
+the fields of the resolver block (RES_DC is unused), reset 0 by the host; word 7 is reserved. Words
+8 to 14 are RO core and read as the resolver status words, with these differences.
+
+.. list-table:: observer slot status
+   :header-rows: 1
+
+   * - word
+     - name
+     - fields
+   * - 13
+     - OBS_FLAGS
+     - [0] ON (``res.obs_run[s]``), [1] VALID, [2] SETTLED (1 after the first update), [3]
+       ACQUIRING, [4] FAULT (reads 0), [15:8] the fault bits of the last update (bits 2, 3 and 7
+       read 0), [31:16] UPDATES since the last restart, saturating
+   * - 14
+     - OBS_EMF
+     - [15:0] e_alpha, [31:16] e_beta of the entry of the last update, each floor(e / 2^11)
+       saturated to -32768..32767 (Q1.15)
+   * - 15
+     - \-
+     - reads zero
+
+Words 8 to 14 show an update from the cycle after its ``res.update_valid`` and read zero after a
+core reset until the first update, except the live bits ON, VALID and ACQUIRING. A restart by
+``obs_run`` keeps words 8 to 12 and 14. Offsets 0xB00 to 0xFFF are unmapped.
 
 PRM words 28 (OBS_G1) and 29 (OBS_G2) are coefficient words (mask 0x3F03FFFF) in both parameter
 sets, so the gains are applied atomically with R, Ld and Lq. COEF words 16 (OBS_SALIENCY) and 17
@@ -5486,7 +5546,11 @@ Requests that meet
    * - an AX_CTRL write that sets SENSORLESS and a pending commit of a set with async_enable
      - the write is refused, so the apply cannot meet a sensorless axis
    * - an observer entry and a waiting entry of the same slot
-     - the new entry takes the waiting entry's place in the queue and the waiting entry is not served
+     - the new entry takes the waiting entry's place, sample and stamp; the waiting entry is not served
+   * - an observer entry and the start of the job of the waiting entry of its slot
+     - the waiting entry is served; the new entry joins the queue behind the others
+   * - ``obs_run`` low and an entry of its slot, queued, in progress or in its update cycle
+     - the entry is dropped and no update is given
    * - a re-arm and a sample event of a sensorless axis in one cycle
      - the re-arm wins: the axis enters FORCED with alignment
 
