@@ -61,7 +61,7 @@ task automatic test_corner_trip_commit();
     bus_read(axis_addr(0, AX_IRQ_STATUS), data);
     check(data[AX_IRQ_TRIP] && data[AX_IRQ_APPLIED], $sformatf(
           "AX_IRQ_STATUS %02h after a trip during preparation", data));
-    bus_write(axis_addr(0, AX_IRQ_STATUS), 32'h3f);
+    bus_write(axis_addr(0, AX_IRQ_STATUS), 32'((1 << AX_IRQ_W) - 1));
     begin
       sid_prm_words_t active;
       read_active_set(0, active);
@@ -156,7 +156,7 @@ task automatic test_corner_trip_commit();
     u_driver.set_fault(1, 1'b0);
     wait_cycles(10);
     ts_stop(0, pin, $sformatf("trip at apply offset %0d", offset));
-    bus_write(axis_addr(0, AX_IRQ_STATUS), 32'h3f);
+    bus_write(axis_addr(0, AX_IRQ_STATUS), 32'((1 << AX_IRQ_W) - 1));
     rearm_axes(4'b0001);
     wait_running(0, 20000);
     jsb_wait_records(0, 2);
@@ -362,7 +362,7 @@ task automatic test_corner_encoder_speed();
   bus_write(cfg_addr(0, CFG_PROT_FIRST + 0),
             32'h0000_00ff | (32'h7 << CAUSE_DRV_FAULT0) | (32'h1 << CAUSE_CLK_MISSING)
             | (32'h1 << CAUSE_ENCODER) | (32'h1 << CAUSE_GATE_CONFLICT));
-  bus_write(axis_addr(0, AX_IRQ_STATUS), 32'h3f);
+  bus_write(axis_addr(0, AX_IRQ_STATUS), 32'((1 << AX_IRQ_W) - 1));
 
   // one count per 2.2 cycles against a limit of one per GLITCH + 1
   speed = 1.0 / (CYCLES_PER_COUNT * 4096.0 * 2.5e-9);

@@ -450,6 +450,10 @@ task automatic check_coef_words(input int axis, input axis_setup_t setup, input 
                    2.0 ** -24, label);
   check_coef_value(axis, 14, value[14], 1.0 / ts, 2.0 ** -16, 2.0 ** -24, label);
   check_coef_value(axis, 15, value[15], psi * rq, 2.0 ** -16, 2.0 ** -24, label);
+  check_coef_value(axis, COEF_OBS_SALIENCY, value[COEF_OBS_SALIENCY], (ld - lq) * ts / ld,
+                   2.0 ** -16, 2.0 ** -24, label);
+  check_coef_value(axis, COEF_OBS_WTS, value[COEF_OBS_WTS], sid_ref_pkg::coef_value(coef_word(
+                   setup.wscale)) * ts, 2.0 ** -16, 2.0 ** -24, label);
 endtask
 
 // four axes under deadbeat at the target load: every job within the latency target

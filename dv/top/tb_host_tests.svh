@@ -24,6 +24,18 @@ reg_desc_t reg_map[$];
 // LEND, RES_SOURCE, LENDER and PAIR of AX_CTRL
 localparam logic [31:0] AX_CTRL_LENDING = 32'h0000_f800;
 
+// writable bits of AX_CTRL and of the interrupt registers of an axis
+localparam logic [31:0] AX_CTRL_MASK = 32'h0001_fff1;
+localparam logic [31:0] AX_IRQ_MASK = 32'((1 << AX_IRQ_W) - 1);
+
+function automatic logic [PADDR_W-1:0] host_sl_addr(input int axis, input int word);
+  return axis_addr(axis, AX_SL_BASE + 10'(4 * word));
+endfunction
+
+function automatic logic [PADDR_W-1:0] host_obs_addr(input int slot, input int word);
+  return REG_OBS_BASE + PADDR_W'(slot * RES_STRIDE) + PADDR_W'(4 * word);
+endfunction
+
 function automatic void add_reg(input logic [PADDR_W-1:0] addr, input string name,
                                 input reg_kind_e kind, input logic [31:0] reset,
                                 input logic [31:0] mask, input bit core,
@@ -84,14 +96,36 @@ function automatic void build_reg_map();
     add_reg(res_addr(r, 15), $sformatf("RES%0d_FAULT", r), REG_W1C, 0, 32'hff, 1'b0, 1'b1);
   end
 
+  // observer slot blocks; words 7 and 15 are reserved but mapped
+  for (int slot = 0; slot < NUM_OBS; slot++) begin
+    for (int word = 0; word < RES_CFG_WORDS; word++) begin
+      add_reg(host_obs_addr(slot, word), $sformatf("OBS%0d_CFG[%0d]", slot, word), REG_RW, 0,
+              res_cfg_mask(word), 1'b0, 1'b1);
+    end
+    for (int word = RES_CFG_WORDS; word < 15; word++) begin
+      add_reg(host_obs_addr(slot, word), $sformatf("OBS%0d_STATUS[%0d]", slot, word), REG_LIVE, 0,
+              0, 1'b1);
+    end
+    add_reg(host_obs_addr(slot, 15), $sformatf("OBS%0d_WORD15", slot), REG_RW, 0, 32'h0, 1'b0,
+            1'b1);
+  end
+
   for (int axis = 0; axis < NUM_AXES; axis++) begin
-    add_reg(axis_addr(axis, AX_CTRL), $sformatf("AX%0d_CTRL", axis), REG_RW, 0, 32'hfff1, 1'b0);
+    add_reg(axis_addr(axis, AX_CTRL), $sformatf("AX%0d_CTRL", axis), REG_RW, 0, AX_CTRL_MASK, 1'b0);
     add_reg(axis_addr(axis, AX_CMD), $sformatf("AX%0d_CMD", axis), REG_CMD, 0, 32'h1, 1'b1);
     add_reg(axis_addr(axis, AX_REF), $sformatf("AX%0d_REF", axis), REG_RW, 0, '1, 1'b0);
-    add_reg(axis_addr(axis, AX_IRQ_STATUS), $sformatf("AX%0d_IRQ_STATUS", axis), REG_W1C, 0, 32'h3f,
-            1'b0);
-    add_reg(axis_addr(axis, AX_IRQ_ENABLE), $sformatf("AX%0d_IRQ_ENABLE", axis), REG_RW, 0, 32'h3f,
-            1'b0);
+    add_reg(axis_addr(axis, AX_IRQ_STATUS), $sformatf("AX%0d_IRQ_STATUS", axis), REG_W1C, 0,
+            AX_IRQ_MASK, 1'b0);
+    add_reg(axis_addr(axis, AX_IRQ_ENABLE), $sformatf("AX%0d_IRQ_ENABLE", axis), REG_RW, 0,
+            AX_IRQ_MASK, 1'b0);
+    for (int word = 0; word < SL_CFG_WORDS; word++) begin
+      add_reg(host_sl_addr(axis, word), $sformatf("AX%0d_SL_CFG[%0d]", axis, word), REG_RW, 0,
+              sl_cfg_mask(word), 1'b0, 1'b1);
+    end
+    for (int word = 0; word < SL_STATUS_WORDS; word++) begin
+      add_reg(host_sl_addr(axis, SL_CFG_WORDS + word), $sformatf("AX%0d_SL_STATUS[%0d]", axis, word
+              ), REG_LIVE, 0, 0, 1'b1);
+    end
     for (int word = 0; word < COEF_WORDS; word++) begin
       add_reg(axis_addr(axis, AX_COEF_BASE + 10'(4 * word)), $sformatf("AX%0d_COEF[%0d]", axis, word
               ), REG_LIVE, 0, 0, 1'b1);
@@ -288,7 +322,9 @@ task automatic test_reg_errors();
       14'h00E0,
       14'h0100,
       14'h07FC,
-      14'h0A00,
+      14'h0B00,
+      14'h0B3C,
+      14'h0C00,
       14'h0FFC,
       14'h3000,
       14'h3004,
@@ -297,8 +333,8 @@ task automatic test_reg_errors();
   for (int axis = 0; axis < NUM_AXES; axis++) begin
     unmapped.push_back(axis_addr(axis, 10'h014));
     unmapped.push_back(axis_addr(axis, 10'h018));
-    unmapped.push_back(axis_addr(axis, 10'h07C));
-    unmapped.push_back(axis_addr(axis, 10'h0C0));
+    unmapped.push_back(axis_addr(axis, 10'h03C));
+    unmapped.push_back(axis_addr(axis, AX_COEF_BASE + 10'(4 * COEF_WORDS)));
     unmapped.push_back(axis_addr(axis, 10'h0FC));
   end
   foreach (unmapped[i]) begin
@@ -338,6 +374,11 @@ task automatic test_reg_errors();
       access_expect_error(1'b1, res_addr(r, word), "resolver status");
     end
   end
+  for (int slot = 0; slot < NUM_OBS; slot++) begin
+    for (int word = 8; word < 15; word++) begin
+      access_expect_error(1'b1, host_obs_addr(slot, word), "observer slot status");
+    end
+  end
   for (int axis = 0; axis < NUM_AXES; axis++) begin
     for (int word = 0; word < PRM_WORDS; word += 7) begin
       access_expect_error(1'b1, active_addr(axis, word), "PRM_ACTIVE");
@@ -348,6 +389,10 @@ task automatic test_reg_errors();
     end
     for (int word = 0; word < COEF_WORDS; word += 5) begin
       access_expect_error(1'b1, axis_addr(axis, AX_COEF_BASE + 10'(4 * word)), "COEF");
+    end
+    access_expect_error(1'b1, axis_addr(axis, AX_COEF_BASE + 10'(4 * COEF_OBS_WTS)), "COEF");
+    for (int word = SL_CFG_WORDS; word < SL_CFG_WORDS + SL_STATUS_WORDS; word++) begin
+      access_expect_error(1'b1, host_sl_addr(axis, word), "sensorless status");
     end
   end
 
@@ -400,6 +445,15 @@ task automatic core_accesses_in_reset();
       access_expect_error(1'b0, status_addr(axis, word), "STATUS in core reset");
     end
     access_expect_error(1'b0, axis_addr(axis, AX_COEF_BASE), "COEF in core reset");
+    access_expect_error(1'b0, axis_addr(axis, AX_COEF_BASE + 10'(4 * COEF_OBS_SALIENCY)),
+                        "COEF in core reset");
+    for (int word = SL_CFG_WORDS; word < SL_CFG_WORDS + SL_STATUS_WORDS; word += 3) begin
+      access_expect_error(1'b0, host_sl_addr(axis, word), "sensorless status in core reset");
+    end
+  end
+  for (int slot = 0; slot < NUM_OBS; slot++) begin
+    access_expect_error(1'b0, host_obs_addr(slot, 8 + 2 * slot),
+                        "observer slot status in core reset");
   end
   access_expect_error(1'b0, REG_CAP_CTRL, "CAP_CTRL in core reset");
 
@@ -416,6 +470,13 @@ task automatic core_accesses_in_reset();
   write_expect_ok(res_addr(2, 4), 32'h0, 4'hf, "RES_TRACK in core reset");
   read_expect(res_addr(2, 15), 0, '1, "RES_FAULT in core reset");
   read_expect(REG_RES_PERIOD_ACTIVE, 40000, '1, "RES_PERIOD_ACTIVE in core reset");
+  write_expect_ok(host_sl_addr(1, SL_CFG_STEP), 32'h0bad_cafe, 4'hf, "SL_STEP in core reset");
+  read_expect(host_sl_addr(1, SL_CFG_STEP), 32'h0bad_cafe, '1, "SL_STEP in core reset");
+  write_expect_ok(host_sl_addr(1, SL_CFG_STEP), 32'h0, 4'hf, "SL_STEP in core reset");
+  write_expect_ok(host_obs_addr(3, RES_CFG_ACQ), 32'h0000_4321, 4'hf, "OBS_ACQ in core reset");
+  read_expect(host_obs_addr(3, RES_CFG_ACQ), 32'h0000_4321, '1, "OBS_ACQ in core reset");
+  write_expect_ok(host_obs_addr(3, RES_CFG_ACQ), 32'h0, 4'hf, "OBS_ACQ in core reset");
+  read_expect(host_obs_addr(3, 15), 0, '1, "observer slot word 15 in core reset");
 endtask
 
 task automatic wait_commit(input int axis, input int limit = 20000);
@@ -493,7 +554,7 @@ endtask
 // applied interrupt, enable, line and write-one-to-clear
 task automatic test_reg_irq();
   for (int axis = 0; axis < NUM_AXES; axis++) begin
-    write_expect_ok(axis_addr(axis, AX_IRQ_STATUS), 32'h3f, 4'hf, "AX_IRQ_STATUS");
+    write_expect_ok(axis_addr(axis, AX_IRQ_STATUS), AX_IRQ_MASK, 4'hf, "AX_IRQ_STATUS");
     write_expect_ok(axis_addr(axis, AX_IRQ_ENABLE), 32'h1 << AX_IRQ_APPLIED, 4'hf, "AX_IRQ_ENABLE");
     wait_cycles(2);
     check(irq[axis] === 1'b0, $sformatf("irq %0d high with status clear", axis));
@@ -560,7 +621,7 @@ task automatic test_reg_back_to_back();
     int action;
     logic [31:0] value;
     logic [PADDR_W-1:0] unmapped_addr;
-    unmapped_addr = axis_addr($urandom_range(0, 3), 10'h040);
+    unmapped_addr = axis_addr($urandom_range(0, 3), 10'h03C);
     pick = $urandom_range(0, addrs.size() - 1);
     action = $urandom_range(0, 9);
     value = $urandom;
@@ -946,7 +1007,7 @@ function automatic void hx_follow_registers();
   hx_model_reset.delete();
   for (int axis = 0; axis < NUM_AXES; axis++) begin
     hx_follow(axis_addr(axis, AX_REF), '1, 0);
-    hx_follow(axis_addr(axis, AX_CTRL), 32'hfff1, 0);
+    hx_follow(axis_addr(axis, AX_CTRL), AX_CTRL_MASK, 0);
     hx_follow(cfg_addr(axis, CFG_SCHED_FIRST), cfg_mask(CFG_SCHED_FIRST), 0);
     hx_follow(cfg_addr(axis, CFG_SCHED_FIRST + 1), cfg_mask(CFG_SCHED_FIRST + 1), 0);
   end
@@ -966,9 +1027,16 @@ task automatic test_reset_host_mid();
   write_expect_ok(axis_addr(1, AX_REF), 32'h1111_2222, 4'hf, "AX_REF");
   write_expect_ok(cfg_addr(2, 5), 32'h0000_0003, 4'hf, "CFG");
   write_expect_ok(shadow_addr(3, PRM_KP_Q), 32'h0001_0000, 4'hf, "PRM_SHADOW");
-  write_expect_ok(axis_addr(0, AX_IRQ_ENABLE), 32'h3f, 4'hf, "AX_IRQ_ENABLE");
+  write_expect_ok(axis_addr(0, AX_IRQ_ENABLE), AX_IRQ_MASK, 4'hf, "AX_IRQ_ENABLE");
   write_expect_ok(REG_GLB_IRQ_ENABLE, 32'hf, 4'hf, "GLB_IRQ_ENABLE");
   write_expect_ok(axis_addr(2, AX_CTRL), 32'h0000_00f0, 4'hf, "AX_CTRL");
+
+  // sensorless settings, which the host reset returns to zero
+  write_expect_ok(axis_addr(3, AX_CTRL), 32'h1 << AX_CTRL_SENSORLESS, 4'hf, "AX_CTRL");
+  write_expect_ok(host_sl_addr(3, SL_CFG_ALIGN), 32'h0040_1234, 4'hf, "SL_ALIGN");
+  write_expect_ok(host_sl_addr(1, SL_CFG_TIMEOUT), 32'h0000_0100, 4'hf, "SL_TIMEOUT");
+  write_expect_ok(host_obs_addr(2, RES_CFG_MAG), 32'h0200_0010, 4'hf, "OBS_MAG");
+  write_expect_ok(shadow_addr(3, PRM_OBS_G1), 32'h0001_0000, 4'hf, "PRM_SHADOW G1");
   hx_start();
 
   // in the setup cycle: the read is decided one cycle after the reset, on reset values
@@ -1065,6 +1133,13 @@ task automatic test_reset_core_mid();
   write_expect_ok(shadow_addr(2, PRM_KI_D), 32'h0002_0000, 4'hf, "PRM_SHADOW");
   write_expect_ok(REG_SDM_DIV, 32, 4'hf, "SDM_DIV");
   write_expect_ok(axis_addr(3, AX_IRQ_ENABLE), 32'h10, 4'hf, "AX_IRQ_ENABLE");
+
+  // sensorless settings are host registers, which a core reset keeps
+  write_expect_ok(axis_addr(3, AX_CTRL), 32'h1 << AX_CTRL_SENSORLESS, 4'hf, "AX_CTRL");
+  write_expect_ok(host_sl_addr(3, SL_CFG_HANDOVER), 32'h0001_0000, 4'hf, "SL_HANDOVER");
+  write_expect_ok(host_sl_addr(3, SL_CFG_LOW), 32'h0000_8000, 4'hf, "SL_LOW");
+  write_expect_ok(host_obs_addr(1, RES_CFG_SPEED), 32'h8765_4321, 4'hf, "OBS_SPEED_MAX");
+  write_expect_ok(shadow_addr(2, PRM_OBS_G2), 32'h0102_0304, 4'hf, "PRM_SHADOW G2");
   wait_cycles(2000);
   hx_start();
 
@@ -1095,6 +1170,14 @@ task automatic test_reset_core_mid();
               "PRM_SHADOW after core reset");
   read_expect(REG_SDM_DIV, 32, '1, "SDM_DIV after core reset");
   read_expect(axis_addr(3, AX_IRQ_ENABLE), 32'h10, '1, "AX_IRQ_ENABLE after core reset");
+  read_expect(axis_addr(3, AX_CTRL), 32'h1 << AX_CTRL_SENSORLESS, '1,
+              "SENSORLESS after core reset");
+  read_expect(host_sl_addr(3, SL_CFG_HANDOVER), 32'h0001_0000, '1, "SL_HANDOVER after core reset");
+  read_expect(host_sl_addr(3, SL_CFG_LOW), 32'h0000_8000, '1, "SL_LOW after core reset");
+  read_expect(host_obs_addr(1, RES_CFG_SPEED), 32'h8765_4321, '1, "OBS_SPEED_MAX after core reset");
+  read_expect(shadow_addr(2, PRM_OBS_G2), 32'h0102_0304 & prm_mask(PRM_OBS_G2), '1,
+              "PRM_SHADOW G2 after core reset");
+  write_expect_ok(axis_addr(3, AX_CTRL), 32'h0, 4'hf, "AX_CTRL");
 
   // in the answer cycle: the response of the setup cycle; the reset then clears enables,
   // commits and pulses
@@ -1299,12 +1382,16 @@ task automatic test_reg_commit_other();
     write_read_ok(REG_GLB_IRQ_ENABLE, 32'h5a5a_5a5a ^ 32'(axis), 32'hf, "GLB_IRQ_ENABLE");
     cap_ctrl_strobe(32'ha5c3_3c5a ^ {8{axis[3:0]}}, 4'hf);
     write_read_ok(axis_addr(axis, AX_CTRL), (32'hffff_fffe ^ 32'(axis << 4)) & ~AX_CTRL_LENDING,
-                  32'hfff1, "AX_CTRL");
+                  AX_CTRL_MASK, "AX_CTRL");
     write_read_ok(axis_addr(other, AX_CTRL), (32'haaaa_aaaa ^ 32'(axis << 8)) & ~AX_CTRL_LENDING,
-                  32'hfff1, "other AX_CTRL");
+                  AX_CTRL_MASK, "other AX_CTRL");
     write_read_ok(axis_addr(axis, AX_REF), 32'h1234_8765 ^ 32'(axis), '1, "AX_REF");
-    write_read_ok(axis_addr(axis, AX_IRQ_ENABLE), 32'hffff_ffea ^ 32'(axis), 32'h3f,
+    write_read_ok(axis_addr(axis, AX_IRQ_ENABLE), 32'hffff_ffea ^ 32'(axis), AX_IRQ_MASK,
                   "AX_IRQ_ENABLE");
+    write_read_ok(host_sl_addr(axis, SL_CFG_TARGET), 32'h8765_4321 ^ 32'(axis),
+                  sl_cfg_mask(SL_CFG_TARGET), "SL_TARGET");
+    write_read_ok(host_obs_addr(other, RES_CFG_TRACK), 32'h5a5a_a5a5 ^ 32'(axis),
+                  res_cfg_mask(RES_CFG_TRACK), "other OBS_TRACK");
     write_read_ok(cfg_addr(axis, cfg_word), 32'h7f00_00ff ^ 32'(axis), cfg_mask(cfg_word), "CFG");
     write_read_ok(shadow_addr(other, PRM_VLIMIT), 32'h0000_4321 ^ 32'(axis), prm_mask(PRM_VLIMIT),
                   "other PRM_SHADOW");
@@ -1330,6 +1417,8 @@ task automatic test_reg_commit_other();
     write_expect_ok(axis_addr(other, AX_CTRL), 32'h0, 4'hf, "AX_CTRL");
     write_expect_ok(axis_addr(axis, AX_REF), 32'h0, 4'hf, "AX_REF");
     write_expect_ok(axis_addr(axis, AX_IRQ_ENABLE), 32'h0, 4'hf, "AX_IRQ_ENABLE");
+    write_expect_ok(host_sl_addr(axis, SL_CFG_TARGET), 32'h0, 4'hf, "SL_TARGET");
+    write_expect_ok(host_obs_addr(other, RES_CFG_TRACK), 32'h0, 4'hf, "OBS_TRACK");
     write_expect_ok(cfg_addr(axis, cfg_word), 32'h0, 4'hf, "CFG");
     write_expect_ok(shadow_addr(other, PRM_VLIMIT), 32'h0, 4'hf, "PRM_SHADOW");
   end

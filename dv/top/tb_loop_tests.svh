@@ -1152,7 +1152,7 @@ task automatic test_gain_commit();
   wait_jobs(0, 10);
   bus_read(status_addr(0, ST_SCHED_FIRST + 2), skipped);
   bus_read(status_addr(0, ST_SCHED_FIRST + 4), apply_before);
-  bus_write(axis_addr(0, AX_IRQ_STATUS), 32'h3f);
+  bus_write(axis_addr(0, AX_IRQ_STATUS), 32'((1 << AX_IRQ_W) - 1));
 
   changed = setups[0];
   changed.kp = 0.8;

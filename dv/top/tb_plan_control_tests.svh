@@ -297,7 +297,7 @@ task automatic test_plan_encoder_reverse();
   bus_write(cfg_addr(0, CFG_PROT_FIRST + 0),
             32'h0000_00ff | (32'h7 << CAUSE_DRV_FAULT0) | (32'h1 << CAUSE_CLK_MISSING)
             | (32'h1 << CAUSE_ENCODER) | (32'h1 << CAUSE_GATE_CONFLICT));
-  bus_write(axis_addr(0, AX_IRQ_STATUS), 32'h3f);
+  bus_write(axis_addr(0, AX_IRQ_STATUS), 32'((1 << AX_IRQ_W) - 1));
 
   // one count per 2.2 cycles backward against a limit of one per GLITCH + 1
   speed = -1.0 / (CYCLES_PER_COUNT * 4096.0 * 2.5e-9);

@@ -446,7 +446,7 @@ always @(negedge clk) begin
 
     if ($countones(u_dut.res.valid) >= 4) res_coincident_marks++;
 
-    if (u_dut.res.update_valid === 1'b1) begin
+    if (u_dut.res.update_valid === 1'b1 && u_dut.res.update_obs !== 1'b1) begin
       int r;
       longint stamp;
       real error;
@@ -564,6 +564,64 @@ always @(negedge clk) begin
       default: g_axis[3].u_plant.speed += res_ramp_rate * RES_CYCLE;
     endcase
   end
+end
+
+// An axis waiting for its angle: evt_skipped pulses and moves of the run of events without a
+// job, counted from a start until the first control job of the axis issues.
+localparam int RES_SCHED_SKIPPED = 2;
+localparam int RES_SCHED_GATE_SKIPS = 6;
+
+bit res_gate_watch[NUM_AXES];
+int res_gate_pulses[NUM_AXES];
+int res_gate_run_moves[NUM_AXES];
+logic [15:0] res_gate_run[NUM_AXES];
+logic [31:0] res_gate_end_skipped[NUM_AXES];
+logic [31:0] res_gate_end_gate[NUM_AXES];
+
+initial begin
+  for (int axis = 0; axis < NUM_AXES; axis++) res_gate_watch[axis] = 1'b0;
+end
+
+task automatic res_gate_watch_start(input int axis);
+  res_gate_pulses[axis] = 0;
+  res_gate_run_moves[axis] = 0;
+  res_gate_run[axis] = u_dut.cfg.sched_status[axis][RES_SCHED_SKIPPED][31:16];
+  res_gate_watch[axis] = 1'b1;
+endtask
+
+always @(negedge clk) begin
+  for (int axis = 0; axis < NUM_AXES; axis++) begin
+    if (!res_gate_watch[axis]) continue;
+    if (rst_n !== 1'b1 || (u_dut.job.issue === 1'b1 && u_dut.job.kind == JOB_CONTROL
+        && int'(u_dut.job.axis) == axis)) begin
+      res_gate_end_skipped[axis] = u_dut.cfg.sched_status[axis][RES_SCHED_SKIPPED];
+      res_gate_end_gate[axis] = u_dut.cfg.sched_status[axis][RES_SCHED_GATE_SKIPS];
+      res_gate_watch[axis] = 1'b0;
+    end else begin
+      if (u_dut.cfg.evt_skipped[axis] === 1'b1) res_gate_pulses[axis]++;
+      if (u_dut.cfg.sched_status[axis][RES_SCHED_SKIPPED][31:16] !== res_gate_run[axis]) begin
+        res_gate_run_moves[axis]++;
+        res_gate_run[axis] = u_dut.cfg.sched_status[axis][RES_SCHED_SKIPPED][31:16];
+      end
+    end
+  end
+end
+
+// falls of each resolver's fault level while it stays on
+int res_level_falls[NUM_RES];
+logic [NUM_RES-1:0] res_level_q = '0;
+
+initial begin
+  for (int r = 0; r < NUM_RES; r++) res_level_falls[r] = 0;
+end
+
+always @(negedge clk) begin
+  for (int r = 0; r < NUM_RES; r++) begin
+    if (res_level_q[r] && u_dut.res.fault[r] !== 1'b1 && u_dut.cfg.res_on[r] === 1'b1) begin
+      res_level_falls[r]++;
+    end
+  end
+  res_level_q = rst_n === 1'b1 ? u_dut.res.fault : '0;
 end
 
 // motor axes on resolvers: gates held all-off until the first job after VALID, jobs only
@@ -704,7 +762,8 @@ always @(negedge clk) begin
     if (u_dut.trip.released[0] === 1'b1) $display("%0d trace: released", cycle);
     if (u_dut.cfg.rearm[0] === 1'b1) $display("%0d trace: rearm", cycle);
     if (gate[5:0] !== res_trace_gates) $display("%0d trace: gates %06b", cycle, gate[5:0]);
-    if (u_dut.res.update_valid === 1'b1 && u_dut.res.update_res == 6)
+    if (u_dut.res.update_valid === 1'b1 && u_dut.res.update_obs !== 1'b1
+        && u_dut.res.update_res == 6)
       $display(
           "%0d trace: update angle %08h age %0d",
           cycle,
@@ -919,14 +978,20 @@ task automatic test_res_track();
 endtask
 
 // a motor axis enabled on a resolver that is still acquiring: gates all-off until it is
-// valid, then the first job in the rotor's frame; then a core reset alone in mid-run
+// valid, every event meanwhile a gate skip, then the first job in the rotor's frame; then a
+// core reset alone in mid-run
 task automatic test_res_rs1();
   axis_setup_t setups[NUM_AXES];
   int resolver_of[NUM_AXES];
   logic [31:0] data;
   logic [31:0] skipped_before;
+  logic [31:0] skipped_settled;
   logic [31:0] skipped_after;
+  logic [31:0] gate_before;
+  logic [31:0] gate_settled;
+  logic [31:0] gate_after;
   logic slverr;
+  longint settled_at;
   longint valid_at;
   longint first_after;
   foreach (setups[i]) setups[i] = default_setup();
@@ -944,20 +1009,62 @@ task automatic test_res_rs1();
 
   // the axis is enabled in the cycles after its resolver turns on
   res_resolvers_on(4'b1000, 2'b01, RES_PERIOD_FAST, RES_OSR_FAST);
-  bus_read(status_addr(0, ST_SCHED_FIRST + 2), skipped_before);
+  bus_read(status_addr(0, ST_SCHED_FIRST + RES_SCHED_SKIPPED), skipped_before);
+  bus_read(status_addr(0, ST_SCHED_FIRST + RES_SCHED_GATE_SKIPS), gate_before);
   res_axes_start(4'b0001, resolver_of, 1'b0);
   check(u_dut.res.angle_valid[6] !== 1'b1,
         "stimulus: resolver 6 valid before the axis was enabled");
+
+  // once the channels have settled, every event waits for the angle alone
+  settled_at = cycle;
+  do begin
+    wait_cycles(200);
+    bus_read(status_addr(0, ST_SDM_FIRST + 0), data);
+  end while (data[3:0] != 4'hf && cycle - settled_at < 40000);
+  check(data[3:0] == 4'hf, $sformatf("axis 0: SDM_STATE %08h, channels not settled", data));
+  bus_read(status_addr(0, ST_SCHED_FIRST + RES_SCHED_SKIPPED), skipped_settled);
+  bus_read(status_addr(0, ST_SCHED_FIRST + RES_SCHED_GATE_SKIPS), gate_settled);
+  bus_write(axis_addr(0, AX_IRQ_STATUS), 32'h1 << AX_IRQ_SKIPPED);
+  res_gate_watch_start(0);
+  note($sformatf(
+       "axis 0: channels settled %0d cycles after the enable, %0d skips and %0d gate skips by then",
+       cycle - settled_at,
+       skipped_settled[15:0] - skipped_before[15:0],
+       gate_settled[15:0] - gate_before[15:0]
+       ));
+  check(u_dut.angle.valid[0] !== 1'b1 && res_first_job[0] < 0,
+        "stimulus: axis 0 angle valid before the channels settled");
+
   while (res_first_job[0] < 0 && cycle < 600000) wait_cycles(100);
   valid_at = cycle;
-  bus_read(status_addr(0, ST_SCHED_FIRST + 2), skipped_after);
+  bus_read(status_addr(0, ST_SCHED_FIRST + RES_SCHED_SKIPPED), skipped_after);
+  bus_read(status_addr(0, ST_SCHED_FIRST + RES_SCHED_GATE_SKIPS), gate_after);
   note($sformatf(
-       "axis 0: first job at cycle %0d, %0d slots skipped while the resolver acquired",
+       "axis 0: first job at cycle %0d, %0d gate skips and %0d skips while the resolver acquired (%0d evt_skipped pulses, %0d moves of the run)",
        res_first_job[0],
-       skipped_after[15:0] - skipped_before[15:0]
+       res_gate_end_gate[0][15:0] - gate_settled[15:0],
+       res_gate_end_skipped[0][15:0] - skipped_settled[15:0],
+       res_gate_pulses[0],
+       res_gate_run_moves[0]
        ));
   check(res_first_job[0] >= 0, "axis 0: no job after the resolver became valid");
-  check(skipped_after[15:0] != skipped_before[15:0], "axis 0: no slot skipped while acquiring");
+  check(!res_gate_watch[0] && res_gate_end_gate[0][15:0] != gate_settled[15:0],
+        "axis 0: no gate skip while acquiring");
+  check(gate_after[15:0] >= res_gate_end_gate[0][15:0] && gate_after[31:16] == 16'h0, $sformatf(
+        "axis 0: SCHED_GATE_SKIPS %08h after the first job, %04h at its issue", gate_after,
+        res_gate_end_gate[0][15:0]));
+  check(res_gate_end_skipped[0][15:0] == skipped_settled[15:0]
+        && skipped_after[15:0] == skipped_settled[15:0], $sformatf(
+        "axis 0: SCHED_SKIPPED %04h at the first job, %04h after it, %04h once settled",
+        res_gate_end_skipped[0][15:0], skipped_after[15:0], skipped_settled[15:0]));
+  check(res_gate_pulses[0] == 0 && res_gate_run_moves[0] == 0 && res_gate_end_skipped[0][31:16]
+        == skipped_settled[31:16], $sformatf(
+        "axis 0: %0d evt_skipped pulses, run moved %0d times (%0d to %0d) while acquiring",
+        res_gate_pulses[0], res_gate_run_moves[0], skipped_settled[31:16],
+        res_gate_end_skipped[0][31:16]));
+  bus_read(axis_addr(0, AX_IRQ_STATUS), data);
+  check(!data[AX_IRQ_SKIPPED] && !data[AX_IRQ_SL_MODE] && !data[AX_IRQ_SL_LOST], $sformatf(
+        "axis 0: AX_IRQ_STATUS %02h after gate skips alone", data));
   check(res_hold_gates[0] == 0 && res_invalid_jobs[0] == 0, "axis 0: switched before VALID");
   bus_read(status_addr(0, ST_ENC_FIRST + 4), data);
   check(data[0] && !data[1], $sformatf("axis 0: ENC_FLAGS %08h on a valid resolver", data));
@@ -1091,6 +1198,8 @@ task automatic res_fault_case(input string label, input int axis, input int r, i
   logic [31:0] data;
   longint injected;
   longint limit;
+  int trips_seen;
+  int falls_before;
   res_wait_valid(NUM_RES'(1) << r, 400000, label);
   wait_running(axis, 60000);
   bus_write(res_addr(r, RES_FAULT_WORD), 32'hff);
@@ -1101,6 +1210,7 @@ task automatic res_fault_case(input string label, input int axis, input int r, i
 
   plant_settle();
   injected = cycle;
+  falls_before = res_level_falls[r];
   case (kind)
     0: res_open(r, 0, 1'b1, level);
     1: res_open(r, 1, 1'b1, level);
@@ -1141,18 +1251,30 @@ task automatic res_fault_case(input string label, input int axis, input int r, i
   check(gate[GATES_PER_AXIS*axis+:GATES_PER_AXIS] == '0, $sformatf(
         "%s: gates on while tripped", label));
 
-  // A re-arm with the fault present leaves the axis tripped. A DC fault is decided at negative
-  // peaks only, so its level is low after each positive peak and a re-arm then can release the
-  // axis until the next negative peak.
-  bus_write(axis_addr(axis, AX_CMD), 32'h1 << AX_CMD_REARM);
+  // Re-arms with the fault present leave the axis tripped. The level of a DC fault, which only
+  // negative peaks decide, holds until a negative peak passes, so re-arms spread over a period,
+  // half of them after a positive peak, release nothing, and one open winding gives one trip.
+  trips_seen = res_trips[axis];
+  for (int k = 0; k < 8; k++) begin
+    bus_write(axis_addr(axis, AX_CMD), 32'h1 << AX_CMD_REARM);
+    wait_cycles(RES_PERIOD_FAST / 8);
+  end
   wait_cycles(2 * RES_PERIOD_FAST);
   check(u_dut.trip.tripped[axis] === 1'b1, $sformatf("%s: re-armed with the fault present", label));
   bus_read(status_addr(axis, ST_PROT_FIRST + 4), data);
   note($sformatf(
-       "%s: %0d trips from the fault to two periods after a re-arm with the fault present",
+       "%s: %0d trips from the fault to two periods after eight re-arms with the fault present, %0d falls of the fault level since the fault",
        label,
-       data[15:0] - trips_before[15:0]
+       data[15:0] - trips_before[15:0],
+       res_level_falls[r] - falls_before
        ));
+  if (kind <= 1) begin
+    check(data[15:0] - trips_before[15:0] == 16'd1 && res_trips[axis] == trips_seen, $sformatf(
+          "%s: %0d trips for one open winding", label, data[15:0] - trips_before[15:0]));
+    check(res_level_falls[r] == falls_before, $sformatf(
+          "%s: the fault level fell %0d times with the winding open", label,
+          res_level_falls[r] - falls_before));
+  end
 
   // healed: re-arm once the level is low, then no job before VALID
   case (kind)
@@ -1164,13 +1286,13 @@ task automatic res_fault_case(input string label, input int axis, input int r, i
   // the DC check of the first negative peak still pairs it with an open positive peak, so
   // the level is watched for a period before the re-arm
   wait_cycles(2 * RES_PERIOD_FAST);
-  while (u_dut.res.fault[r] === 1'b1 && cycle < limit + 10 * RES_PERIOD_FAST) wait_cycles(100);
+  while (u_dut.res.fault[r] === 1'b1 && cycle < limit + 11 * RES_PERIOD_FAST) wait_cycles(100);
   res_hold(axis);
   bus_write(axis_addr(axis, AX_CMD), 32'h1 << AX_CMD_REARM);
   wait_cycles(4);
   check(u_dut.trip.tripped[axis] !== 1'b1, $sformatf("%s: re-arm with the level low refused", label
         ));
-  while (res_first_job[axis] < 0 && cycle < limit + 40 * RES_PERIOD_FAST) wait_cycles(100);
+  while (res_first_job[axis] < 0 && cycle < limit + 41 * RES_PERIOD_FAST) wait_cycles(100);
   check(res_first_job[axis] >= 0, $sformatf("%s: no job after the recovery", label));
   check(res_hold_gates[axis] == 0 && res_invalid_jobs[axis] == 0, $sformatf(
         "%s: gates or jobs before VALID after the re-arm", label));
@@ -1472,8 +1594,19 @@ task automatic test_res_refusals();
   check(slverr && data == 0, "0x094 mapped");
   bus_read_raw(res_addr(0, 7), data, slverr);
   check(!slverr && data == 0, $sformatf("reserved word 7 reads %08h, PSLVERR %0b", data, slverr));
-  bus_read_raw(14'h0a00, data, slverr);
-  check(slverr, "0xA00 mapped");
+  bus_read_raw(REG_OBS_BASE, data, slverr);
+  check(!slverr && data == 0, $sformatf("observer slot 0 KP reads %08h, PSLVERR %0b", data, slverr));
+  bus_read_raw(REG_OBS_BASE + 14'h01c, data, slverr);
+  check(!slverr && data == 0, $sformatf("observer slot 0 word 7 reads %08h, PSLVERR %0b", data,
+                                        slverr));
+  bus_read_raw(REG_OBS_BASE + 14'h0fc, data, slverr);
+  check(!slverr && data == 0, $sformatf("observer slot 3 word 15 reads %08h, PSLVERR %0b", data,
+                                        slverr));
+  res_expect_refused(REG_OBS_BASE + 14'h060, 32'h1234, 4'hf, "observer slot 1 angle");
+  bus_read_raw(14'h0b00, data, slverr);
+  check(slverr && data == 0, "0xB00 mapped");
+  bus_read_raw(14'h0ffc, data, slverr);
+  check(slverr && data == 0, "0xFFC mapped");
   check(res_pin_errors == 0, "excitation pins");
 endtask
 

@@ -80,7 +80,7 @@ longint soak_samples[NUM_AXES];
 longint soak_records[NUM_AXES];
 
 // interrupt enables as written
-logic [5:0] soak_irq_enable[NUM_AXES];
+logic [AX_IRQ_W-1:0] soak_irq_enable[NUM_AXES];
 logic [1:0] soak_glb_irq_enable = '0;
 longint soak_irq_written = -100;
 bit soak_irq_busy = 1'b0;
@@ -95,7 +95,7 @@ bit am_window;
 longint am_expect_records;
 bit am_quiet;
 bit am_stable;
-logic [5:0] am_enable;
+logic [AX_IRQ_W-1:0] am_enable;
 logic [1:0] am_glb_enable;
 int am_transfers = 0;
 int am_window_reads = 0;
@@ -246,7 +246,7 @@ function automatic void soak_check_read(input logic [31:0] data);
   axis = int'(am_addr - AXIS_BASE) / AXIS_STRIDE;
   offset = int'(am_addr - AXIS_BASE) % AXIS_STRIDE;
   if (offset == AX_IRQ_STATUS && !soak_irq_busy && soak_irq_written < am_setup - 2) begin
-    soak_value(irq[axis] === |(data[5:0] & am_enable), $sformatf(
+    soak_value(irq[axis] === |(data[AX_IRQ_W-1:0] & am_enable), $sformatf(
                "axis %0d AX_IRQ_STATUS %08h with enables %b, interrupt line %b", axis, data,
                am_enable, irq[axis]));
     return;
@@ -318,8 +318,8 @@ endtask
 task automatic soak_write_irq_enables();
   soak_irq_busy = 1'b1;
   for (int axis = 0; axis < NUM_AXES; axis++) begin
-    bus_write(axis_addr(axis, AX_IRQ_ENABLE), 32'h3f);
-    soak_irq_enable[axis] = 6'h3f;
+    bus_write(axis_addr(axis, AX_IRQ_ENABLE), 32'((1 << AX_IRQ_W) - 1));
+    soak_irq_enable[axis] = '1;
   end
   bus_write(REG_GLB_IRQ_ENABLE, 32'h3);
   soak_glb_irq_enable = 2'b11;
@@ -346,7 +346,7 @@ task automatic soak_commit(input int axis, input string label);
   wait_commit_bus(axis);
   bus_read(axis_addr(axis, AX_IRQ_STATUS), data);
   check(data[AX_IRQ_APPLIED], $sformatf("axis %0d %s: APPLIED not set by the commit (%02h)", axis,
-                                        label, data[5:0]));
+                                        label, data[AX_IRQ_W-1:0]));
   bus_read(active_addr(axis, PRM_MODE), data);
   check(data == soak_mode_word(soak_setup[axis].law), $sformatf(
         "axis %0d %s: active mode %08h, committed %08h", axis, label, data,
@@ -598,7 +598,8 @@ endtask
 task automatic soak_trip_status(input int axis, input logic [31:0] trips_before, input string label);
   logic [31:0] data;
   bus_read(axis_addr(axis, AX_IRQ_STATUS), data);
-  check(data[AX_IRQ_TRIP], $sformatf("axis %0d %s: TRIP not raised (%02h)", axis, label, data[5:0]));
+  check(data[AX_IRQ_TRIP], $sformatf("axis %0d %s: TRIP not raised (%02h)", axis, label,
+                                     data[AX_IRQ_W-1:0]));
   soak_trip_counts(axis, data);
   check(data[15:0] == trips_before[15:0] + 16'd1, $sformatf(
         "axis %0d %s: PROT_TRIPS went from %0d to %0d", axis, label, trips_before[15:0], data[15:0]));
@@ -925,7 +926,7 @@ task automatic soak_core_reset();
                                                     axis, data));
     bus_read(axis_addr(axis, AX_IRQ_STATUS), data);
     check(data[AX_IRQ_TRIP], $sformatf("axis %0d TRIP not raised by the core reset", axis));
-    bus_write(axis_addr(axis, AX_IRQ_STATUS), 32'h3f);
+    bus_write(axis_addr(axis, AX_IRQ_STATUS), 32'((1 << AX_IRQ_W) - 1));
     bus_read(active_addr(axis, PRM_PERIOD), data);
     check(int'(data) == soak_setup[axis].period, $sformatf(
           "axis %0d active PERIOD %0d after a core reset, %0d committed", axis, data,
@@ -1060,7 +1061,9 @@ task automatic soak_bring_up();
     soak_new_reference(axis);
   end
   soak_write_irq_enables();
-  for (int axis = 0; axis < NUM_AXES; axis++) bus_write(axis_addr(axis, AX_IRQ_STATUS), 32'h3f);
+  for (int axis = 0; axis < NUM_AXES; axis++) begin
+    bus_write(axis_addr(axis, AX_IRQ_STATUS), 32'((1 << AX_IRQ_W) - 1));
+  end
   bus_write(REG_GLB_IRQ_STATUS, 32'h3);
   cap_arm(1'b1, soak_range(SOAK_CONTROLLER, 24, 96));
   wait_cycles(SOAK_SPEED_TIMEOUT + 4000);
