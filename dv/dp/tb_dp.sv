@@ -235,7 +235,7 @@ module tb_dp;
     cycle++;
     pm_bus.isolate_dp = !reset_last || !(request_last || busy_last);
     busy_last = job_bus.busy;
-    if (pm_bus.dp_busy !== job_bus.busy) fail("pm.dp_busy differs from job.busy");
+    obs_monitor();
     for (int a = 0; a < NUM_AXES; a++) begin
       if (reset_last && vref_bus.valid[a] !== 1'b1 &&
           (vref_bus.v_alpha[a] !== vref_alpha_last[a] || vref_bus.v_beta[a] !== vref_beta_last[a] ||
@@ -642,8 +642,6 @@ module tb_dp;
         end
       end
 
-      obs_cycle(job, r);
-
       // status: other axes never move, the job's axis once, at done
       check_status_stable(job.axis);
       for (int w = 0; w < ST_DP_WORDS; w++) begin
@@ -984,6 +982,11 @@ module tb_dp;
       obs_max_error[k] = 0.0;
       obs_test_max_error[k] = 0.0;
       obs_over[k] = 0;
+    end
+    foreach (entry_max_error[k]) begin
+      entry_max_error[k] = 0.0;
+      entry_test_max_error[k] = 0.0;
+      entry_over[k] = 0;
     end
     foreach (obs_length_seen[l, v]) obs_length_seen[l][v] = 0;
     request = 1'b0;

@@ -1,13 +1,15 @@
   localparam int OBS_JOBS = 10000;
 
   // job length of an observer job, cycles from the issue to done, by law and re-seed
-  localparam int PI_OBS_LAST = 119;
-  localparam int PI_RESEED_LAST = 128;
-  localparam int DEADBEAT_OBS_LAST = 151;
-  localparam int DEADBEAT_RESEED_LAST = 160;
-  localparam int HYST_OBS_LAST = 118;
-  localparam int HYST_RESEED_LAST = 129;
+  localparam int PI_OBS_LAST = 120;
+  localparam int PI_RESEED_LAST = 129;
+  localparam int DEADBEAT_OBS_LAST = 153;
+  localparam int DEADBEAT_RESEED_LAST = 162;
+  localparam int HYST_OBS_LAST = 120;
+  localparam int HYST_RESEED_LAST = 131;
   localparam int OBS_LENGTH_BUDGET = 4;
+  // cycles from done of an observer job to obs.valid
+  localparam int OBS_ENTRY_DELAY = 6;
 
   localparam real OBS_TOLERANCE = 2.0 / Q15_SCALE;
   localparam real OBS_SPEED_BOUND = 3.0;
@@ -15,9 +17,12 @@
   localparam int OBS_FIELDS = 6;
   localparam int AGE_MAX = (1 << OBS_AGE_W) - 1;
 
+  localparam int ENTRY_FIELDS = 2;
+
   string obs_field_name[OBS_FIELDS] = '{
       "i_hat alpha", "i_hat beta", "e_hat alpha", "e_hat beta", "i_prev alpha", "i_prev beta"
   };
+  string entry_field_name[ENTRY_FIELDS] = '{"e_out alpha", "e_out beta"};
 
   // observer state of the design and the expected state of the running job
   obs_state_t obs_expected;
@@ -26,17 +31,26 @@
   obs_input_t obs_input;
   sid_wide_t obs_words_before[NUM_AXES][OBS_FIELDS];
   bit obs_job_running;
-  int obs_entry_at;
-  logic [OBS_AGE_W-1:0] obs_entry_age;
-  sid_wide_t obs_entry_alpha;
-  sid_wide_t obs_entry_beta;
-  logic [AXIS_W-1:0] obs_entry_axis;
   int obs_entries;
+
+  // entry of the last observer job: cycles left up to obs.valid, as the design saw done, and
+  // the expected content once the job's checks have run
+  bit accepted_observe;
+  int entry_wait;
+  bit entry_modelled;
+  logic [AXIS_W-1:0] entry_axis;
+  logic [OBS_AGE_W-1:0] entry_age;
+  real entry_expected[ENTRY_FIELDS];
+  real entry_phi;
+  sid_law_e entry_law;
 
   // figures
   real obs_max_error[OBS_FIELDS];
   real obs_test_max_error[OBS_FIELDS];
   int obs_over[OBS_FIELDS];
+  real entry_max_error[ENTRY_FIELDS];
+  real entry_test_max_error[ENTRY_FIELDS];
+  int entry_over[ENTRY_FIELDS];
   int obs_checked;
   int obs_restarts;
   int obs_reseeds;
@@ -109,7 +123,6 @@
   function automatic void obs_issue(sid_ref_job_t job, sid_prm_words_t prm,
                                     sid_ref_result_t result, inout int expect_last);
     foreach (obs_words_before[a, k]) obs_words_before[a][k] = dut.u_obs.state_q[a][k];
-    obs_entry_at = 0;
     obs_job_running = job.kind == JOB_CONTROL && obs_fields.observe;
     if (!obs_job_running) return;
     expect_last = obs_length(job);
@@ -119,22 +132,61 @@
     obs_expected = obs_job(obs_before, obs_param, obs_input);
   endfunction
 
-  // one entry, in the cycle after done, and none outside an observer job
-  function automatic void obs_cycle(sid_ref_job_t job, int r);
-    if (obs_bus.valid === 1'b0) return;
-    if (obs_bus.valid !== 1'b1 || !obs_job_running || obs_entry_at != 0) begin
-      fail($sformatf("obs.valid %b at cycle %0d of a job (observe %0d)", obs_bus.valid, r,
-                     obs_fields.observe));
+  // done of an observer job as the design takes it, sampled before the edge
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      accepted_observe = 1'b0;
+      entry_wait = 0;
+      entry_modelled = 1'b0;
+    end else begin
+      if (entry_wait > 0) entry_wait--;
+      if (job_bus.done === 1'b1 && accepted_observe) entry_wait = OBS_ENTRY_DELAY;
+      if (job_bus.issue === 1'b1 && job_bus.busy === 1'b0)
+        accepted_observe = job_bus.observe === 1'b1 && job_bus.kind == JOB_CONTROL;
+    end
+  end
+
+  // one entry OBS_ENTRY_DELAY cycles after done of an observer job, none elsewhere; the
+  // datapath stays busy for the power manager up to it
+  function automatic void obs_monitor();
+    real seen[ENTRY_FIELDS];
+    real error;
+    if (reset_last !== 1'b1) return;
+    if (pm_bus.dp_busy !== (job_bus.busy || entry_wait != 0))
+      fail($sformatf("pm.dp_busy %b with busy %b, %0d cycles before an observer entry",
+                     pm_bus.dp_busy, job_bus.busy, entry_wait));
+    if (obs_bus.valid !== (entry_wait == 1)) begin
+      fail($sformatf("obs.valid %b, %0d cycles before an observer entry", obs_bus.valid,
+                     entry_wait));
       return;
     end
-    obs_entry_at = r;
-    obs_entry_axis = obs_bus.axis;
-    obs_entry_alpha = obs_bus.e_alpha;
-    obs_entry_beta = obs_bus.e_beta;
-    obs_entry_age = obs_bus.age;
+    if (obs_bus.valid !== 1'b1) return;
+    obs_entries++;
+    if (!entry_modelled) return;
+    entry_modelled = 1'b0;
+    if (obs_bus.axis !== entry_axis) fail("observer entry of another axis");
+    if (obs_bus.age !== entry_age)
+      fail($sformatf("observer entry age %0d, expected %0d", obs_bus.age, entry_age));
+    seen[0] = wide_value(obs_bus.e_alpha);
+    seen[1] = wide_value(obs_bus.e_beta);
+    for (int k = 0; k < ENTRY_FIELDS; k++) begin
+      error = abs_real(seen[k] - entry_expected[k]);
+      if (error * Q15_SCALE > entry_max_error[k]) entry_max_error[k] = error * Q15_SCALE;
+      if (error * Q15_SCALE > entry_test_max_error[k]) entry_test_max_error[k] = error * Q15_SCALE;
+      if (error > OBS_TOLERANCE) begin
+        entry_over[k]++;
+        errors++;
+        if (accuracy_reports < MAX_REPORTS)
+          $display(
+              "ERROR: cycle %0d: observer entry %s: expected %.7f, seen %.7f (error %.2f LSB); %s job, axis %0d, phi %.4f",
+              cycle, entry_field_name[k], entry_expected[k], seen[k], error * Q15_SCALE,
+              law_name(entry_law), entry_axis, entry_phi);
+        accuracy_reports++;
+      end
+    end
   endfunction
 
-  // done: states against the model, the entry against the states
+  // done: states against the model, and the expected entry
   function automatic void obs_done(sid_ref_job_t job, int done_at);
     real error;
     real expected;
@@ -148,17 +200,18 @@
       end
     end
     if (!obs_job_running) return;
-    obs_entries++;
-    if (obs_entry_at != done_at + 1)
-      fail($sformatf("observer entry at cycle %0d, done at %0d", obs_entry_at, done_at));
-    if (obs_entry_axis !== AXIS_W'(job.axis)) fail("observer entry of another axis");
-    if (obs_entry_alpha !== dut.u_obs.state_q[job.axis][2] ||
-        obs_entry_beta !== dut.u_obs.state_q[job.axis][3])
-      fail("observer entry differs from the back emf state");
-    age = longint'(obs_fields.age) + longint'(done_at) + 1;
+    if (entry_wait != OBS_ENTRY_DELAY)
+      fail($sformatf("observer entry due in %0d cycles after done", entry_wait));
+    age = longint'(obs_fields.age) + longint'(done_at) + OBS_ENTRY_DELAY;
     if (age > AGE_MAX) age = AGE_MAX;
-    if (obs_entry_age !== OBS_AGE_W'(age))
-      fail($sformatf("observer entry age %0d, expected %0d", obs_entry_age, age));
+    entry_age = OBS_AGE_W'(age);
+    entry_axis = AXIS_W'(job.axis);
+    entry_law = job.law;
+    entry_phi = obs_param.w_scale * obs_param.ts * obs_input.omega_obs;
+
+    // the model's e_hat turned back by phi / 2, phi from the exact parameter words
+    obs_entry(obs_expected, obs_param, obs_input, entry_expected[0], entry_expected[1]);
+    entry_modelled = 1'b1;
     obs_checked++;
     for (int k = 0; k < OBS_FIELDS; k++) begin
       expected = obs_field(obs_expected, k);
@@ -179,6 +232,7 @@
         accuracy_reports++;
       end
     end
+
     obs_note_ranges();
     if (job.restart) obs_restarts++;
     else if (obs_fields.reseed) obs_reseeds++;
@@ -429,6 +483,7 @@
     errors_before = errors;
     apply_reset(3);
     foreach (obs_test_max_error[k]) obs_test_max_error[k] = 0.0;
+    foreach (entry_test_max_error[k]) entry_test_max_error[k] = 0.0;
     foreach (setup[a]) begin
       setup[a] = draw_observer_setup(law);
       prepare_axis(a, setup[a].prm);
@@ -455,6 +510,9 @@
     foreach (obs_test_max_error[k])
       $display("random %s observer jobs: %s max error %.3f LSB, %0d over 2 LSB", law_name(law),
                obs_field_name[k], obs_test_max_error[k], obs_over[k]);
+    foreach (entry_test_max_error[k])
+      $display("random %s observer jobs: %s max error %.3f LSB, %0d over 2 LSB", law_name(law),
+               entry_field_name[k], entry_test_max_error[k], entry_over[k]);
     if (obs_restarts == 0 || obs_reseeds == 0 || plain_jobs == 0)
       fail("random observer jobs without restart, re-seed or plain jobs");
     report_directed($sformatf("%0d random %s observer jobs", OBS_JOBS, law_name(law)),
@@ -501,8 +559,9 @@
         string variant;
         seen = obs_length_seen[setup[l].prm[PRM_MODE][1:0]][reseed];
         variant = reseed ? "the observer and a re-seed" : "the observer";
-        $display("%s job: %0d cycles with a sensor, %0d with %s (+%0d)", law_name(laws[l]),
-                 plain_last, seen, variant, seen - plain_last);
+        $display("%s job: %0d cycles with a sensor, %0d with %s (+%0d), obs.valid at cycle %0d",
+                 law_name(laws[l]), plain_last, seen, variant, seen - plain_last,
+                 seen + OBS_ENTRY_DELAY);
         if (seen - plain_last > OBS_LENGTH_BUDGET)
           fail($sformatf("%s job with %s %0d cycles longer than with a sensor, budget %0d",
                          law_name(laws[l]), variant, seen - plain_last, OBS_LENGTH_BUDGET));
@@ -512,12 +571,13 @@
     test_obs_reset();
   endtask
 
-  // a core reset inside an observer job clears the states of every axis and drops the entry
+  // a core reset inside an observer job or its entry wait clears the states of every axis and
+  // drops the entry
   task automatic test_obs_reset();
     sid_ref_result_t result;
     sid_ref_job_t job;
     int errors_before;
-    int points[5] = '{1, 30, PI_VREF, PI_OBS_LAST - 1, PI_OBS_LAST};
+    int points[6] = '{1, 30, PI_VREF, PI_OBS_LAST - 1, PI_OBS_LAST, PI_OBS_LAST + 3};
     errors_before = errors;
     foreach (points[k]) begin
       apply_reset(2);
@@ -537,7 +597,6 @@
       for (int r = 1; r < points[k]; r++) begin
         tick();
         scramble_job();
-        if (obs_bus.valid !== 1'b0) fail("observer entry before the end of the job");
       end
       tick();
       scramble_job();
@@ -567,4 +626,7 @@
     foreach (obs_max_error[k])
       $display("observer %s max error %.3f LSB, %0d over 2 LSB", obs_field_name[k],
                obs_max_error[k], obs_over[k]);
+    foreach (entry_max_error[k])
+      $display("observer entry %s max error %.3f LSB, %0d over 2 LSB", entry_field_name[k],
+               entry_max_error[k], entry_over[k]);
   endfunction

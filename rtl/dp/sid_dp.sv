@@ -88,6 +88,7 @@ module sid_dp
   logic [OBS_PC_W-1:0] obs_pc_q;
   logic main_end_q;
   logic neg_product;
+  logic entry_pending;
 
   // state file and scratch file
   sid_wide_t int_d_q[NUM_AXES];
@@ -318,7 +319,7 @@ module sid_dp
 
   assign job.busy   = seq_q != SEQ_IDLE || done_q;
   assign job.done   = done_q;
-  assign pm.dp_busy = job.busy;
+  assign pm.dp_busy = job.busy || entry_pending;
 
   // job fields, valid in the issue cycle only
   always_ff @(posedge clk_i) begin
@@ -770,6 +771,7 @@ module sid_dp
       .cycles_i(obs_pc_q),
       .temp_o(obs_temp_next),
       .state_o(obs_state_next),
+      .pending_o(entry_pending),
       .obs(obs)
   );
 

@@ -4,6 +4,7 @@ bind sid_dp sid_dp_checker u_sid_dp_checker (
     .issue(job.issue),
     .busy(job.busy),
     .done(job.done),
+    .dp_busy(pm.dp_busy),
     .isolate_dp(pm.isolate_dp),
     .vref_valid(vref_valid_q),
     .rec_valid(rec_valid_q),

@@ -10,6 +10,7 @@ module sid_dp_checker
     input logic issue,
     input logic busy,
     input logic done,
+    input logic dp_busy,
     input logic isolate_dp,
     input logic [NUM_AXES-1:0] vref_valid,
     input logic rec_valid,
@@ -50,6 +51,9 @@ module sid_dp_checker
   logic read_early;
   logic write_open;
   logic observer_write;
+  logic entry_write;
+  logic [OBS_WAIT_W-1:0] entry_wait_q;
+  logic [AXIS_W-1:0] entry_axis_q;
 
   // an issue while busy is ignored by the datapath
   assign accepted = issue && !busy;
@@ -101,7 +105,7 @@ module sid_dp_checker
     end
     if (running && (instr.ctl == CTL_FINISH || instr.ctl == CTL_REPORT)) begin
       for (int s = 0; s < TRACKED; s++) begin
-        if (ready_q[s] > now_q + 1) begin
+        if (ready_q[s] > now_q + 1 && s != SRC_OBS_OUT_A && s != SRC_OBS_OUT_B) begin
           write_open = 1'b1;
         end
       end
@@ -122,8 +126,22 @@ module sid_dp_checker
     end
   end
 
-  // the observer's temporaries and states
+  // the observer's temporaries and states, and its entry
   assign observer_write = write_valid && write_dst >= OBS_FIRST && write_dst <= SRC_OBS_PB;
+  assign entry_write = write_valid && (write_dst == SRC_OBS_OUT_A || write_dst == SRC_OBS_OUT_B);
+
+  // cycles after done of an observer job up to its entry, and the job's axis
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      entry_wait_q <= '0;
+      entry_axis_q <= '0;
+    end else if (done && observe) begin
+      entry_wait_q <= OBS_WAIT_W'(OBS_ENTRY_DELAY);
+      entry_axis_q <= axis;
+    end else if (entry_wait_q != '0) begin
+      entry_wait_q <= entry_wait_q - 1'b1;
+    end
+  end
 
   // parameters of a set applied with the issue are read from the second cycle on
   assert property (@(posedge clk_i) disable iff (!rst_ni) accepted |=> !running)
@@ -162,7 +180,9 @@ module sid_dp_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) bank_write |-> prepare && busy)
   else $error("coefficient bank written outside a preparation chunk");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) write_valid |-> busy)
+  // only the entry words land after done
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   write_valid |-> busy || entry_write && entry_wait_q != '0)
   else $error("write back while idle");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !read_early)
@@ -184,15 +204,28 @@ module sid_dp_checker
                    !(fetching && observe && main_op && !main_end && obs_op))
   else $error("observer instruction on a slot of the program");
 
-  // one observer entry per observer job, in the cycle after done, none in other jobs
-  assert property (@(posedge clk_i) disable iff (!rst_ni) done && observe |=> obs_valid)
-  else $error("observer job without an entry");
-
+  // one observer entry per observer job, OBS_ENTRY_DELAY cycles after done, none in other jobs
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   obs_valid |-> $past(done) && $past(observe) && obs_axis == $past(axis))
-  else $error("observer entry outside the cycle after done of an observer job");
+                   obs_valid == (entry_wait_q == OBS_WAIT_W'(1)))
+  else $error("observer entry missing or outside its cycle after done of an observer job");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) obs_valid |-> obs_axis == entry_axis_q)
+  else $error("observer entry of another axis");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) observer_write |-> observe)
   else $error("observer state or temporary written by a job without the observer");
+
+  // entry words land while their job runs or waits for its entry, ahead of obs.valid
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   entry_write |-> (busy && observe) || entry_wait_q != '0)
+  else $error("observer entry written outside an observer job and its wait");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   obs_valid |-> now_q > ready_q[SRC_OBS_OUT_A] && now_q > ready_q[SRC_OBS_OUT_B])
+  else $error("observer entry sent before its words landed");
+
+  // the datapath clock runs up to the entry
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dp_busy == (busy || entry_wait_q != '0))
+  else $error("pm.dp_busy differs from busy and the entry wait");
 
 endmodule

@@ -14,16 +14,16 @@ module sid_dp_obs
     input logic [OBS_PC_W-1:0] cycles_i,
     output sid_wide_t temp_o[OBS_TEMPS],
     output sid_wide_t state_o[OBS_STATES],
+    output logic pending_o,
     sid_obs_if.dp obs
 );
 
-  localparam int STATE_EA = int'(SRC_OBS_EA) - int'(SRC_OBS_IA);
-  localparam int STATE_EB = int'(SRC_OBS_EB) - int'(SRC_OBS_IA);
   localparam int AGE_SUM_W = OBS_AGE_W + 1;
 
   sid_wide_t temp_q[OBS_TEMPS];
   sid_wide_t state_q[NUM_AXES][OBS_STATES];
   logic valid_q;
+  logic [OBS_WAIT_W-1:0] wait_q;
   logic [AXIS_W-1:0] axis_q;
   sid_wide_t alpha_q;
   sid_wide_t beta_q;
@@ -67,24 +67,43 @@ module sid_dp_obs
     end
   end
 
-  // The entry goes out in the cycle after done, because the last state write of the job lands in
-  // the done cycle; the age counts the cycles from the issue to the entry.
-  assign age_sum = AGE_SUM_W'(age_i) + AGE_SUM_W'(cycles_i) + AGE_SUM_W'(2);
+  // The entry words may issue with the report, so the entry waits OBS_ENTRY_DELAY cycles after
+  // done for their writes while the next job runs. The axis and age are taken at done.
+  assign age_sum = AGE_SUM_W'(age_i) + AGE_SUM_W'(cycles_i) + AGE_SUM_W'(OBS_ENTRY_DELAY + 1);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       valid_q <= 1'b0;
-      axis_q <= '0;
-      alpha_q <= '0;
-      beta_q <= '0;
-      age_q <= '0;
+      wait_q  <= '0;
+      axis_q  <= '0;
+      age_q   <= '0;
     end else begin
-      valid_q <= entry_i;
+      valid_q <= wait_q == OBS_WAIT_W'(1);
       if (entry_i) begin
-        axis_q  <= axis_i;
-        alpha_q <= state_o[STATE_EA];
-        beta_q  <= state_o[STATE_EB];
-        age_q   <= age_sum[AGE_SUM_W-1] ? '1 : age_sum[OBS_AGE_W-1:0];
+        wait_q <= OBS_WAIT_W'(OBS_ENTRY_DELAY - 1);
+        axis_q <= axis_i;
+        age_q  <= age_sum[AGE_SUM_W-1] ? '1 : age_sum[OBS_AGE_W-1:0];
+      end else if (wait_q != '0) begin
+        wait_q <= wait_q - 1'b1;
+      end
+    end
+  end
+
+  // keeps the datapath clock running up to the entry
+  assign pending_o = wait_q != '0 || valid_q;
+
+  // The entry words write the turned-back emf straight into the entry registers. They change a
+  // few cycles ahead of obs.valid, which the resolver unit ignores.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      alpha_q <= '0;
+      beta_q  <= '0;
+    end else if (write_i) begin
+      if (dst_i == SRC_OBS_OUT_A) begin
+        alpha_q <= result_i;
+      end
+      if (dst_i == SRC_OBS_OUT_B) begin
+        beta_q <= result_i;
       end
     end
   end

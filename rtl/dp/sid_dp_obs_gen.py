@@ -5,16 +5,22 @@ The observer instructions of each program are list-scheduled into the issue slot
 program leaves empty, read from sid_dp_rom.sv, and past the program's report where they do not
 fit. A result is read six slots after its instruction at the earliest. A value of the program is
 read only inside the slots in which the program holds it, and a state is written only after every
-read of its previous value. The temporaries are assigned registers by their live ranges.
+read of its previous value. Every write but the entry's lands by the observer's report; the two
+entry instructions may issue up to the report word itself and land while the entry waits after
+done. The temporaries are assigned registers by their live ranges.
 The program entries and the slots in which a program holds a value that the observer reads are
 listed below by hand, from sid_dp_pkg.sv and sid_dp_rom.sv, and must follow any change there.
 """
 
+import random
 import re
 import sys
 from pathlib import Path
 
 LATENCY = 6
+# seeded retries of the list schedule below the first report offset that fits
+RETRIES = 50
+ENTRY = ("SRC_OBS_OUT_A", "SRC_OBS_OUT_B")
 HERE = Path(__file__).resolve().parent
 STATES = {"IA": "SRC_OBS_IA", "IB": "SRC_OBS_IB", "EA": "SRC_OBS_EA", "EB": "SRC_OBS_EB",
           "PA": "SRC_OBS_PA", "PB": "SRC_OBS_PB"}
@@ -169,6 +175,10 @@ def rest_ops(op):
     op("eb", "EB3", "msub", "t:db", "B_PRM", "PRM_OBS_G2", "t:rb", "SH_WIDE",
        pred="PRED_RESTART_KILL")
 
+    # entry emf turned back by half the interval's angle, e + (phi/2) (e_b, -e_a)
+    op("oa", "SRC_OBS_OUT_A", "mac", "EB3", "B_NORM", "t:phi", "EA3", "SH_WIDE - 8'sd1")
+    op("ob", "SRC_OBS_OUT_B", "msub", "EA3", "B_NORM", "t:phi", "EB3", "SH_WIDE - 8'sd1")
+
 
 def measured_ops(program):
     """Measured current i[k] into i_prev, the last version named PA9 and PB9."""
@@ -231,15 +241,29 @@ def version(value):
 
 
 def schedule(program, reseed, busy, report):
-    """Latest placement below a trial report offset, the first trial that fits."""
+    """Latest placement below a trial report offset, the first trial that fits, then shorter
+    trials with the priorities perturbed by a seeded draw, while one of the draws fits."""
     for end in range(report, report + 200):
         ops = common_ops(reseed) + measured_ops(program)
-        if place(program, ops, busy, report, end):
-            return ops, end
-    sys.exit(f"{program}: no schedule")
+        if place(program, ops, busy, report, end, {}):
+            break
+    else:
+        sys.exit(f"{program}: no schedule")
+    draw = random.Random(f"{program}{reseed}")
+    while end > report:
+        for _ in range(RETRIES):
+            trial = common_ops(reseed) + measured_ops(program)
+            jitter = {op.name: draw.uniform(0.0, 3.0) for op in trial}
+            if place(program, trial, busy, report, end - 1, jitter):
+                ops = trial
+                end -= 1
+                break
+        else:
+            break
+    return ops, end
 
 
-def place(program, ops, busy, report, end):
+def place(program, ops, busy, report, end, jitter):
     """Reverse list schedule: each slot from the last one down takes the instruction that has
     the longest path from the job's start, among those whose readers are placed."""
     values = PROGRAM_VALUES[program]
@@ -285,17 +309,17 @@ def place(program, ops, busy, report, end):
         first(op)
 
     pending = list(ops)
-    for pc in range(end - LATENCY + 1, -1, -1):
+    for pc in range(end, -1, -1):
         if pc < report and pc in busy:
             continue
         candidates = []
         for op in pending:
-            if pc < earliest[op.name]:
+            if pc < earliest[op.name] or pc > end - LATENCY + 1 and op.dst not in ENTRY:
                 continue
             if any(v.startswith("p:") and pc >= values[v[2:]][2] for v in op.reads()):
                 continue
             if all(succ.pc is not None and succ.pc >= pc + gap for succ, gap in after[op.name]):
-                candidates.append((-earliest[op.name], op.name, op))
+                candidates.append((-earliest[op.name] - jitter.get(op.name, 0.0), op.name, op))
         if candidates:
             candidates.sort(key=lambda item: item[:2])
             chosen = candidates[0][2]
@@ -359,6 +383,8 @@ def emit(program, ops, end, register, width):
         if op.alt:
             extras.append(f"instr_o.alt = {operand(op.alt, register, program)};")
         label = f"{width}'d{op.pc}"
+        if op.pc == end:
+            extras.append("instr_o.ctl = CTL_REPORT;")
         if extras:
             lines.append(f"          {label}: begin  // {op.name}")
             lines.append(f"            instr_o = {call};")
@@ -366,7 +392,8 @@ def emit(program, ops, end, register, width):
             lines.append("          end")
         else:
             lines.append(f"          {label}: instr_o = {call};  // {op.name}")
-    lines.append(f"          {width}'d{end}: instr_o = control(CTL_REPORT);")
+    if all(op.pc != end for op in ops):
+        lines.append(f"          {width}'d{end}: instr_o = control(CTL_REPORT);")
     return lines
 
 

@@ -35,185 +35,193 @@ module sid_dp_obs_rom
       {OBS_PROG_PI, 1'b0}: begin
         unique case (pc_i)
           8'd15: instr_o = mac(O0, SRC_OMEGA_OBS, B_PRM, SRC_W'(PRM_WSCALE), SRC_ZERO, SH_OMEGA);  // w
-          8'd16: instr_o = mac(O1, SRC_OBS_IB, B_PRM, SRC_W'(PRM_R), SRC_OBS_EB, SH_WIDE);  // ub1
-          8'd17: instr_o = mac(O2, SRC_OBS_IA, B_PRM, SRC_W'(PRM_R), SRC_OBS_EA, SH_WIDE);  // ua1
-          8'd29: instr_o = mac(O3, SRC_OBS_TB, B_COEF, SRC_W'(COEF_INV_INTERVAL), SRC_ZERO, SH_SAMPLE);  // mb1
-          8'd30: instr_o = msub(O4, SRC_VPREV_Q, B_CONST, K_ONE, SRC_VLAST_Q, SH_WIDE);  // duq
-          8'd32: instr_o = mac(O5, SRC_OBS_TA, B_COEF, SRC_W'(COEF_INV_INTERVAL), SRC_ZERO, SH_SAMPLE);  // ma1
-          8'd34: instr_o = msub(O6, R_IC, B_CONST, K_INV_SQRT3, R_TB, SH_WIDE);  // ibeta
-          8'd35: instr_o = msub(O7, SRC_VPREV_D, B_CONST, K_ONE, SRC_VLAST_D, SH_WIDE);  // dud
-          8'd36: instr_o = mac(O8, O4, B_COEF, SRC_W'(COEF_TS_LQ), SRC_ZERO, SH_WIDE);  // xq
-          8'd41: instr_o = mac(O4, O7, B_COEF, SRC_W'(COEF_TS_LD), SRC_ZERO, SH_WIDE);  // xd
-          8'd42: instr_o = mac(O7, O0, B_PRM, SRC_W'(PRM_TS), SRC_ZERO, SH_WIDE);  // phi
-          8'd47: instr_o = mac(O9, O3, B_CONST, K_INV_SQRT3, SRC_ZERO, SH_WIDE);  // mb
-          8'd48: instr_o = mac(O3, O5, B_CONST, K_ONE_THIRD, SRC_ZERO, SH_WIDE);  // ma
-          8'd54: instr_o = mac(O5, O4, B_NORM, SRC_SHARE, SRC_ZERO, SH_WIDE);  // cd
-          8'd60: instr_o = msub(O4, O5, B_NORM, SRC_COS_PARK, R_IALPHA, SH_TRIG);  // ka1
-          8'd64: instr_o = mac(O10, O0, B_COEF, SRC_W'(COEF_OBS_SALIENCY), SRC_ZERO, SH_WIDE);  // wc
+          8'd16: instr_o = mac(O1, SRC_OBS_TB, B_COEF, SRC_W'(COEF_INV_INTERVAL), SRC_ZERO, SH_SAMPLE);  // mb1
+          8'd17: instr_o = msub(O2, SRC_VPREV_D, B_CONST, K_ONE, SRC_VLAST_D, SH_WIDE);  // dud
+          8'd29: instr_o = msub(O3, SRC_VPREV_Q, B_CONST, K_ONE, SRC_VLAST_Q, SH_WIDE);  // duq
+          8'd30: instr_o = mac(O4, SRC_OBS_TA, B_COEF, SRC_W'(COEF_INV_INTERVAL), SRC_ZERO, SH_SAMPLE);  // ma1
+          8'd32: instr_o = mac(O5, SRC_OBS_IA, B_PRM, SRC_W'(PRM_R), SRC_OBS_EA, SH_WIDE);  // ua1
+          8'd34: instr_o = mac(O6, SRC_OBS_IB, B_PRM, SRC_W'(PRM_R), SRC_OBS_EB, SH_WIDE);  // ub1
+          8'd35: instr_o = msub(O7, R_IC, B_CONST, K_INV_SQRT3, R_TB, SH_WIDE);  // ibeta
+          8'd36: instr_o = mac(O8, O2, B_COEF, SRC_W'(COEF_TS_LD), SRC_ZERO, SH_WIDE);  // xd
+          8'd41: instr_o = mac(O2, O1, B_CONST, K_INV_SQRT3, SRC_ZERO, SH_WIDE);  // mb
+          8'd42: instr_o = mac(O1, O0, B_COEF, SRC_W'(COEF_OBS_SALIENCY), SRC_ZERO, SH_WIDE);  // wc
+          8'd47: instr_o = mac(O9, O0, B_PRM, SRC_W'(PRM_TS), SRC_ZERO, SH_WIDE);  // phi
+          8'd48: instr_o = mac(O0, O4, B_CONST, K_ONE_THIRD, SRC_ZERO, SH_WIDE);  // ma
+          8'd54: instr_o = mac(O4, O8, B_NORM, SRC_SHARE, SRC_ZERO, SH_WIDE);  // cd
+          8'd60: instr_o = msub(O8, O4, B_NORM, SRC_COS_PARK, R_IALPHA, SH_TRIG);  // ka1
+          8'd64: instr_o = mac(O10, O3, B_COEF, SRC_W'(COEF_TS_LQ), SRC_ZERO, SH_WIDE);  // xq
           8'd65: begin  // ub
-            instr_o = mac(O0, R_V, B_NORM, O9, O1, SH_WIDE);
+            instr_o = mac(O3, R_V, B_NORM, O2, O6, SH_WIDE);
             instr_o.neg_c = 1'b1;
           end
-          8'd66: instr_o = mac(O1, O7, B_NORM, O7, SRC_ZERO, SH_WIDE);  // q
+          8'd66: instr_o = mac(O2, O9, B_NORM, O9, SRC_ZERO, SH_WIDE);  // q
           8'd67: begin  // ua
-            instr_o = mac(O9, R_V, B_NORM, O3, O2, SH_WIDE);
+            instr_o = mac(O6, R_V, B_NORM, O0, O5, SH_WIDE);
             instr_o.neg_c = 1'b1;
           end
-          8'd72: instr_o = msub(O2, O1, B_CONST, K_INV_5040, SRC_HUNDRED_TWENTIETH, SH_WIDE);  // z1
-          8'd73: instr_o = msub(O3, O1, B_CONST, K_INV_720, SRC_TWENTY_FOURTH, SH_WIDE);  // y1
-          8'd81: instr_o = mac(O11, O8, B_NORM, SRC_SHARE, SRC_ZERO, SH_WIDE);  // cq
+          8'd72: instr_o = msub(O0, O2, B_CONST, K_INV_5040, SRC_HUNDRED_TWENTIETH, SH_WIDE);  // z1
+          8'd73: instr_o = msub(O5, O2, B_CONST, K_INV_720, SRC_TWENTY_FOURTH, SH_WIDE);  // y1
+          8'd81: begin  // y2
+            instr_o = mac(O11, O2, B_NORM, O5, SRC_ONE, SH_WIDE + 8'sd1);
+            instr_o.neg_c = 1'b1;
+          end
           8'd85: begin  // z2
-            instr_o = mac(O8, O1, B_NORM, O2, SRC_SIXTH, SH_WIDE);
+            instr_o = mac(O5, O2, B_NORM, O0, SRC_SIXTH, SH_WIDE);
             instr_o.neg_c = 1'b1;
           end
-          8'd86: begin  // y2
-            instr_o = mac(O2, O1, B_NORM, O3, SRC_ONE, SH_WIDE + 8'sd1);
-            instr_o.neg_c = 1'b1;
-          end
-          8'd87: begin  // pb1
-            instr_o = mac(O3, O0, B_COEF, SRC_W'(COEF_TS_LD), SRC_OBS_IB, SH_WIDE);
+          8'd86: begin  // pb1
+            instr_o = mac(O0, O3, B_COEF, SRC_W'(COEF_TS_LD), SRC_OBS_IB, SH_WIDE);
             instr_o.pred = PRED_RESTART_KILL;
           end
+          8'd87: instr_o = mac(O3, O10, B_NORM, SRC_SHARE, SRC_ZERO, SH_WIDE);  // cq
           8'd88: begin  // pa1
-            instr_o = mac(O0, O9, B_COEF, SRC_W'(COEF_TS_LD), SRC_OBS_IA, SH_WIDE);
+            instr_o = mac(O10, O6, B_COEF, SRC_W'(COEF_TS_LD), SRC_OBS_IA, SH_WIDE);
             instr_o.pred = PRED_RESTART_KILL;
           end
-          8'd89: instr_o = msub(O9, O5, B_NORM, SRC_SIN_PARK, O6, SH_TRIG);  // kb1
-          8'd91: instr_o = mac(O5, O1, B_NORM, O8, SRC_ZERO, SH_WIDE);  // z3
-          8'd92: instr_o = mac(O6, O1, B_NORM, O2, SRC_ZERO, SH_WIDE - 8'sd1);  // cm
-          8'd93: instr_o = mac(O1, SRC_OBS_PA, B_NORM, O10, O3, SH_WIDE);  // pb
-          8'd94: instr_o = msub(O2, SRC_OBS_PB, B_NORM, O10, O0, SH_WIDE);  // pa
-          8'd95: instr_o = msub(SRC_OBS_PB, O11, B_NORM, SRC_COS_PARK, O9, SH_TRIG);  // kb
-          8'd96: instr_o = mac(SRC_OBS_PA, O11, B_NORM, SRC_SIN_PARK, O4, SH_TRIG);  // ka
-          8'd97: instr_o = mac(O0, O7, B_NORM, O5, O7, SH_WIDE);  // s
-          8'd98: instr_o = mac(O3, SRC_OBS_EB, B_NORM, O6, SRC_OBS_EB, SH_WIDE);  // rb1
-          8'd99: instr_o = mac(O4, SRC_OBS_EA, B_NORM, O6, SRC_OBS_EA, SH_WIDE);  // ra1
-          8'd102: instr_o = msub(O5, O1, B_CONST, K_ONE, SRC_OBS_PB, SH_WIDE);  // db
-          8'd103: instr_o = msub(O6, O2, B_CONST, K_ONE, SRC_OBS_PA, SH_WIDE);  // da
-          8'd104: instr_o = mac(O7, SRC_OBS_EA, B_NORM, O0, O3, SH_WIDE);  // rb
-          8'd105: instr_o = msub(O3, SRC_OBS_EB, B_NORM, O0, O4, SH_WIDE);  // ra
-          8'd108: begin  // ib
-            instr_o = mac(SRC_OBS_IB, O5, B_PRM, SRC_W'(PRM_OBS_G1), O1, SH_WIDE);
-            instr_o.pred = PRED_RESTART_ALT;
-            instr_o.alt = O5;
+          8'd89: instr_o = msub(O6, O4, B_NORM, SRC_SIN_PARK, O7, SH_TRIG);  // kb1
+          8'd90: instr_o = mac(O4, O2, B_NORM, O11, SRC_ZERO, SH_WIDE - 8'sd1);  // cm
+          8'd91: instr_o = mac(O7, O2, B_NORM, O5, SRC_ZERO, SH_WIDE);  // z3
+          8'd92: instr_o = mac(O2, SRC_OBS_PA, B_NORM, O1, O0, SH_WIDE);  // pb
+          8'd93: instr_o = mac(SRC_OBS_PA, O3, B_NORM, SRC_SIN_PARK, O8, SH_TRIG);  // ka
+          8'd94: instr_o = msub(O0, SRC_OBS_PB, B_NORM, O1, O10, SH_WIDE);  // pa
+          8'd95: instr_o = msub(SRC_OBS_PB, O3, B_NORM, SRC_COS_PARK, O6, SH_TRIG);  // kb
+          8'd96: instr_o = mac(O1, SRC_OBS_EA, B_NORM, O4, SRC_OBS_EA, SH_WIDE);  // ra1
+          8'd97: instr_o = mac(O3, O9, B_NORM, O7, O9, SH_WIDE);  // s
+          8'd98: instr_o = mac(O5, SRC_OBS_EB, B_NORM, O4, SRC_OBS_EB, SH_WIDE);  // rb1
+          8'd101: instr_o = msub(O4, O0, B_CONST, K_ONE, SRC_OBS_PA, SH_WIDE);  // da
+          8'd102: instr_o = msub(O6, O2, B_CONST, K_ONE, SRC_OBS_PB, SH_WIDE);  // db
+          8'd103: instr_o = msub(O7, SRC_OBS_EB, B_NORM, O3, O1, SH_WIDE);  // ra
+          8'd104: instr_o = mac(O1, SRC_OBS_EA, B_NORM, O3, O5, SH_WIDE);  // rb
+          8'd109: begin  // ea
+            instr_o = msub(SRC_OBS_EA, O4, B_PRM, SRC_W'(PRM_OBS_G2), O7, SH_WIDE);
+            instr_o.pred = PRED_RESTART_KILL;
           end
-          8'd109: begin  // ia
-            instr_o = mac(SRC_OBS_IA, O6, B_PRM, SRC_W'(PRM_OBS_G1), O2, SH_WIDE);
+          8'd110: begin  // eb
+            instr_o = msub(SRC_OBS_EB, O6, B_PRM, SRC_W'(PRM_OBS_G2), O1, SH_WIDE);
+            instr_o.pred = PRED_RESTART_KILL;
+          end
+          8'd111: begin  // ia
+            instr_o = mac(SRC_OBS_IA, O4, B_PRM, SRC_W'(PRM_OBS_G1), O0, SH_WIDE);
+            instr_o.pred = PRED_RESTART_ALT;
+            instr_o.alt = O4;
+          end
+          8'd112: begin  // ib
+            instr_o = mac(SRC_OBS_IB, O6, B_PRM, SRC_W'(PRM_OBS_G1), O2, SH_WIDE);
             instr_o.pred = PRED_RESTART_ALT;
             instr_o.alt = O6;
           end
-          8'd110: begin  // eb
-            instr_o = msub(SRC_OBS_EB, O5, B_PRM, SRC_W'(PRM_OBS_G2), O7, SH_WIDE);
-            instr_o.pred = PRED_RESTART_KILL;
+          8'd116: instr_o = msub(SRC_OBS_OUT_B, SRC_OBS_EA, B_NORM, O9, SRC_OBS_EB, SH_WIDE - 8'sd1);  // ob
+          8'd117: begin  // oa
+            instr_o = mac(SRC_OBS_OUT_A, SRC_OBS_EB, B_NORM, O9, SRC_OBS_EA, SH_WIDE - 8'sd1);
+            instr_o.ctl = CTL_REPORT;
           end
-          8'd111: begin  // ea
-            instr_o = msub(SRC_OBS_EA, O6, B_PRM, SRC_W'(PRM_OBS_G2), O3, SH_WIDE);
-            instr_o.pred = PRED_RESTART_KILL;
-          end
-          8'd116: instr_o = control(CTL_REPORT);
           default: instr_o = NOP;
         endcase
       end
       {OBS_PROG_PI, 1'b1}: begin
         unique case (pc_i)
-          8'd15: instr_o = mac(O0, SRC_OMEGA_OBS, B_PRM, SRC_W'(PRM_WSCALE), SRC_ZERO, SH_OMEGA);  // w
-          8'd16: instr_o = mac(O1, SRC_OBS_EA, B_NORM, SRC_OBS_EA, SRC_ZERO, SH_WIDE);  // sq1
-          8'd17: instr_o = mac(O2, SRC_OBS_TB, B_COEF, SRC_W'(COEF_INV_INTERVAL), SRC_ZERO, SH_SAMPLE);  // mb1
+          8'd15: instr_o = msub(O0, SRC_VPREV_Q, B_CONST, K_ONE, SRC_VLAST_Q, SH_WIDE);  // duq
+          8'd16: instr_o = msub(O1, R_IC, B_CONST, K_INV_SQRT3, R_TB, SH_WIDE);  // ibeta
+          8'd17: instr_o = mac(O2, SRC_OMEGA_OBS, B_PRM, SRC_W'(PRM_WSCALE), SRC_ZERO, SH_OMEGA);  // w
           8'd29: instr_o = msub(O3, SRC_VPREV_D, B_CONST, K_ONE, SRC_VLAST_D, SH_WIDE);  // dud
-          8'd30: instr_o = mac(O4, SRC_OBS_TA, B_COEF, SRC_W'(COEF_INV_INTERVAL), SRC_ZERO, SH_SAMPLE);  // ma1
-          8'd32: instr_o = msub(O5, R_IC, B_CONST, K_INV_SQRT3, R_TB, SH_WIDE);  // ibeta
-          8'd34: instr_o = msub(O6, SRC_VPREV_Q, B_CONST, K_ONE, SRC_VLAST_Q, SH_WIDE);  // duq
+          8'd30: instr_o = mac(O4, SRC_OBS_EA, B_NORM, SRC_OBS_EA, SRC_ZERO, SH_WIDE);  // sq1
+          8'd32: instr_o = mac(O5, SRC_OBS_TB, B_COEF, SRC_W'(COEF_INV_INTERVAL), SRC_ZERO, SH_SAMPLE);  // mb1
+          8'd34: instr_o = mac(O6, SRC_OBS_TA, B_COEF, SRC_W'(COEF_INV_INTERVAL), SRC_ZERO, SH_SAMPLE);  // ma1
           8'd35: instr_o = mac(O7, O3, B_COEF, SRC_W'(COEF_TS_LD), SRC_ZERO, SH_WIDE);  // xd
-          8'd36: instr_o = mac(O3, SRC_OBS_EB, B_NORM, SRC_OBS_EB, O1, SH_WIDE);  // sq
-          8'd41: instr_o = mac(O1, O0, B_PRM, SRC_W'(PRM_TS), SRC_ZERO, SH_WIDE);  // phi
-          8'd42: instr_o = msub(O8, O3, B_RSQRT_SQ, O3, SRC_HALF, SH_HALF);  // nr
-          8'd47: instr_o = mac(O9, O3, B_RSQRT, O3, SRC_ZERO, SH_WIDE);  // mag0
-          8'd48: instr_o = mac(O3, O7, B_NORM, SRC_SHARE, SRC_ZERO, SH_WIDE);  // cd
-          8'd54: instr_o = mac(O7, O9, B_NORM, O8, O9, SH_WIDE);  // mag
-          8'd60: instr_o = msub(O8, O3, B_NORM, SRC_COS_PARK, R_IALPHA, SH_TRIG);  // ka1
-          8'd64: instr_o = mac(O9, O4, B_CONST, K_ONE_THIRD, SRC_ZERO, SH_WIDE);  // ma
-          8'd65: instr_o = mac(O4, O1, B_NORM, O1, SRC_ZERO, SH_WIDE);  // q
+          8'd36: instr_o = mac(O3, SRC_OBS_EB, B_NORM, SRC_OBS_EB, O4, SH_WIDE);  // sq
+          8'd41: instr_o = mac(O4, O2, B_PRM, SRC_W'(PRM_TS), SRC_ZERO, SH_WIDE);  // phi
+          8'd42: instr_o = mac(O8, O3, B_RSQRT, O3, SRC_ZERO, SH_WIDE);  // mag0
+          8'd47: instr_o = mac(O9, O7, B_NORM, SRC_SHARE, SRC_ZERO, SH_WIDE);  // cd
+          8'd48: instr_o = msub(O7, O3, B_RSQRT_SQ, O3, SRC_HALF, SH_HALF);  // nr
+          8'd54: instr_o = mac(O3, O8, B_NORM, O7, O8, SH_WIDE);  // mag
+          8'd60: instr_o = msub(O7, O9, B_NORM, SRC_COS_PARK, R_IALPHA, SH_TRIG);  // ka1
+          8'd64: instr_o = mac(O8, O5, B_CONST, K_INV_SQRT3, SRC_ZERO, SH_WIDE);  // mb
+          8'd65: instr_o = mac(O5, O4, B_NORM, O4, SRC_ZERO, SH_WIDE);  // q
           8'd66: begin  // eb1
-            instr_o = mac(SRC_OBS_EB, O7, B_TRIG_HI, SRC_COS_PARK, SRC_ZERO, SH_WIDE);
+            instr_o = mac(SRC_OBS_EB, O3, B_TRIG_HI, SRC_COS_PARK, SRC_ZERO, SH_WIDE);
             instr_o.pred = PRED_OMEGA_SIGN;
           end
           8'd67: begin  // ea1
-            instr_o = msub(SRC_OBS_EA, O7, B_TRIG_HI, SRC_SIN_PARK, SRC_ZERO, SH_WIDE);
+            instr_o = msub(SRC_OBS_EA, O3, B_TRIG_HI, SRC_SIN_PARK, SRC_ZERO, SH_WIDE);
             instr_o.pred = PRED_OMEGA_SIGN;
           end
           8'd72: begin  // eb2
-            instr_o = mac(SRC_OBS_EB, O7, B_TRIG_LO, SRC_COS_PARK, SRC_OBS_EB, SH_WIDE);
+            instr_o = mac(SRC_OBS_EB, O3, B_TRIG_LO, SRC_COS_PARK, SRC_OBS_EB, SH_WIDE);
             instr_o.pred = PRED_OMEGA_SIGN;
           end
           8'd73: begin  // ea2
-            instr_o = msub(SRC_OBS_EA, O7, B_TRIG_LO, SRC_SIN_PARK, SRC_OBS_EA, SH_WIDE);
+            instr_o = msub(SRC_OBS_EA, O3, B_TRIG_LO, SRC_SIN_PARK, SRC_OBS_EA, SH_WIDE);
             instr_o.pred = PRED_OMEGA_SIGN;
           end
-          8'd81: instr_o = mac(O7, SRC_OBS_IA, B_PRM, SRC_W'(PRM_R), SRC_OBS_EA, SH_WIDE);  // ua1
-          8'd85: instr_o = mac(O10, O2, B_CONST, K_INV_SQRT3, SRC_ZERO, SH_WIDE);  // mb
-          8'd86: instr_o = mac(O2, SRC_OBS_IB, B_PRM, SRC_W'(PRM_R), SRC_OBS_EB, SH_WIDE);  // ub1
-          8'd87: instr_o = mac(O11, O6, B_COEF, SRC_W'(COEF_TS_LQ), SRC_ZERO, SH_WIDE);  // xq
-          8'd88: instr_o = msub(O6, O4, B_CONST, K_INV_5040, SRC_HUNDRED_TWENTIETH, SH_WIDE);  // z1
-          8'd89: instr_o = msub(O12, O4, B_CONST, K_INV_720, SRC_TWENTY_FOURTH, SH_WIDE);  // y1
-          8'd90: begin  // ua
-            instr_o = mac(O13, R_V, B_NORM, O9, O7, SH_WIDE);
+          8'd81: instr_o = mac(O3, SRC_OBS_IB, B_PRM, SRC_W'(PRM_R), SRC_OBS_EB, SH_WIDE);  // ub1
+          8'd85: instr_o = msub(O10, O5, B_CONST, K_INV_720, SRC_TWENTY_FOURTH, SH_WIDE);  // y1
+          8'd86: instr_o = msub(O11, O5, B_CONST, K_INV_5040, SRC_HUNDRED_TWENTIETH, SH_WIDE);  // z1
+          8'd87: instr_o = mac(O12, O6, B_CONST, K_ONE_THIRD, SRC_ZERO, SH_WIDE);  // ma
+          8'd88: instr_o = mac(O6, SRC_OBS_IA, B_PRM, SRC_W'(PRM_R), SRC_OBS_EA, SH_WIDE);  // ua1
+          8'd89: begin  // ub
+            instr_o = mac(O13, R_V, B_NORM, O8, O3, SH_WIDE);
             instr_o.neg_c = 1'b1;
           end
-          8'd91: instr_o = mac(O7, O0, B_COEF, SRC_W'(COEF_OBS_SALIENCY), SRC_ZERO, SH_WIDE);  // wc
-          8'd92: begin  // ub
-            instr_o = mac(O0, R_V, B_NORM, O10, O2, SH_WIDE);
+          8'd90: instr_o = mac(O3, O0, B_COEF, SRC_W'(COEF_TS_LQ), SRC_ZERO, SH_WIDE);  // xq
+          8'd91: begin  // y2
+            instr_o = mac(O0, O5, B_NORM, O10, SRC_ONE, SH_WIDE + 8'sd1);
             instr_o.neg_c = 1'b1;
           end
-          8'd93: instr_o = mac(O2, O11, B_NORM, SRC_SHARE, SRC_ZERO, SH_WIDE);  // cq
-          8'd94: begin  // z2
-            instr_o = mac(O9, O4, B_NORM, O6, SRC_SIXTH, SH_WIDE);
+          8'd92: begin  // z2
+            instr_o = mac(O8, O5, B_NORM, O11, SRC_SIXTH, SH_WIDE);
             instr_o.neg_c = 1'b1;
           end
-          8'd95: begin  // y2
-            instr_o = mac(O6, O4, B_NORM, O12, SRC_ONE, SH_WIDE + 8'sd1);
+          8'd93: instr_o = mac(O10, O2, B_COEF, SRC_W'(COEF_OBS_SALIENCY), SRC_ZERO, SH_WIDE);  // wc
+          8'd94: begin  // ua
+            instr_o = mac(O2, R_V, B_NORM, O12, O6, SH_WIDE);
             instr_o.neg_c = 1'b1;
           end
-          8'd96: begin  // pa1
-            instr_o = mac(O10, O13, B_COEF, SRC_W'(COEF_TS_LD), SRC_OBS_IA, SH_WIDE);
+          8'd95: begin  // pb1
+            instr_o = mac(O6, O13, B_COEF, SRC_W'(COEF_TS_LD), SRC_OBS_IB, SH_WIDE);
             instr_o.pred = PRED_RESTART_KILL;
           end
-          8'd97: instr_o = msub(O11, O3, B_NORM, SRC_SIN_PARK, O5, SH_TRIG);  // kb1
-          8'd98: begin  // pb1
-            instr_o = mac(O3, O0, B_COEF, SRC_W'(COEF_TS_LD), SRC_OBS_IB, SH_WIDE);
+          8'd96: instr_o = mac(O11, O3, B_NORM, SRC_SHARE, SRC_ZERO, SH_WIDE);  // cq
+          8'd97: instr_o = mac(O3, O5, B_NORM, O0, SRC_ZERO, SH_WIDE - 8'sd1);  // cm
+          8'd98: instr_o = mac(O0, O5, B_NORM, O8, SRC_ZERO, SH_WIDE);  // z3
+          8'd99: instr_o = msub(O5, O9, B_NORM, SRC_SIN_PARK, O1, SH_TRIG);  // kb1
+          8'd100: begin  // pa1
+            instr_o = mac(O1, O2, B_COEF, SRC_W'(COEF_TS_LD), SRC_OBS_IA, SH_WIDE);
             instr_o.pred = PRED_RESTART_KILL;
           end
-          8'd100: instr_o = mac(O0, O4, B_NORM, O9, SRC_ZERO, SH_WIDE);  // z3
-          8'd101: instr_o = mac(O5, O4, B_NORM, O6, SRC_ZERO, SH_WIDE - 8'sd1);  // cm
-          8'd102: instr_o = msub(O4, SRC_OBS_PB, B_NORM, O7, O10, SH_WIDE);  // pa
-          8'd103: instr_o = msub(SRC_OBS_PB, O2, B_NORM, SRC_COS_PARK, O11, SH_TRIG);  // kb
-          8'd104: instr_o = mac(O6, SRC_OBS_PA, B_NORM, O7, O3, SH_WIDE);  // pb
-          8'd105: instr_o = mac(SRC_OBS_PA, O2, B_NORM, SRC_SIN_PARK, O8, SH_TRIG);  // ka
-          8'd106: instr_o = mac(O2, O1, B_NORM, O0, O1, SH_WIDE);  // s
-          8'd107: instr_o = mac(O0, SRC_OBS_EB, B_NORM, O5, SRC_OBS_EB, SH_WIDE);  // rb1
-          8'd108: instr_o = mac(O1, SRC_OBS_EA, B_NORM, O5, SRC_OBS_EA, SH_WIDE);  // ra1
-          8'd111: instr_o = msub(O3, O6, B_CONST, K_ONE, SRC_OBS_PB, SH_WIDE);  // db
-          8'd112: instr_o = msub(O5, O4, B_CONST, K_ONE, SRC_OBS_PA, SH_WIDE);  // da
-          8'd113: instr_o = mac(O7, SRC_OBS_EA, B_NORM, O2, O0, SH_WIDE);  // rb
-          8'd114: instr_o = msub(O0, SRC_OBS_EB, B_NORM, O2, O1, SH_WIDE);  // ra
-          8'd117: begin  // ib
-            instr_o = mac(SRC_OBS_IB, O3, B_PRM, SRC_W'(PRM_OBS_G1), O6, SH_WIDE);
-            instr_o.pred = PRED_RESTART_ALT;
-            instr_o.alt = O3;
-          end
-          8'd118: begin  // ia
-            instr_o = mac(SRC_OBS_IA, O5, B_PRM, SRC_W'(PRM_OBS_G1), O4, SH_WIDE);
-            instr_o.pred = PRED_RESTART_ALT;
-            instr_o.alt = O5;
+          8'd101: instr_o = mac(O2, SRC_OBS_PA, B_NORM, O10, O6, SH_WIDE);  // pb
+          8'd102: instr_o = mac(SRC_OBS_PA, O11, B_NORM, SRC_SIN_PARK, O7, SH_TRIG);  // ka
+          8'd103: instr_o = mac(O6, SRC_OBS_EA, B_NORM, O3, SRC_OBS_EA, SH_WIDE);  // ra1
+          8'd104: instr_o = mac(O7, O4, B_NORM, O0, O4, SH_WIDE);  // s
+          8'd105: instr_o = mac(O0, SRC_OBS_EB, B_NORM, O3, SRC_OBS_EB, SH_WIDE);  // rb1
+          8'd106: instr_o = msub(O3, SRC_OBS_PB, B_NORM, O10, O1, SH_WIDE);  // pa
+          8'd107: instr_o = msub(SRC_OBS_PB, O11, B_NORM, SRC_COS_PARK, O5, SH_TRIG);  // kb
+          8'd110: instr_o = msub(O1, SRC_OBS_EB, B_NORM, O7, O6, SH_WIDE);  // ra
+          8'd111: instr_o = mac(O5, SRC_OBS_EA, B_NORM, O7, O0, SH_WIDE);  // rb
+          8'd112: instr_o = msub(O0, O3, B_CONST, K_ONE, SRC_OBS_PA, SH_WIDE);  // da
+          8'd113: instr_o = msub(O6, O2, B_CONST, K_ONE, SRC_OBS_PB, SH_WIDE);  // db
+          8'd118: begin  // ea
+            instr_o = msub(SRC_OBS_EA, O0, B_PRM, SRC_W'(PRM_OBS_G2), O1, SH_WIDE);
+            instr_o.pred = PRED_RESTART_KILL;
           end
           8'd119: begin  // eb
-            instr_o = msub(SRC_OBS_EB, O3, B_PRM, SRC_W'(PRM_OBS_G2), O7, SH_WIDE);
+            instr_o = msub(SRC_OBS_EB, O6, B_PRM, SRC_W'(PRM_OBS_G2), O5, SH_WIDE);
             instr_o.pred = PRED_RESTART_KILL;
           end
-          8'd120: begin  // ea
-            instr_o = msub(SRC_OBS_EA, O5, B_PRM, SRC_W'(PRM_OBS_G2), O0, SH_WIDE);
-            instr_o.pred = PRED_RESTART_KILL;
+          8'd120: begin  // ia
+            instr_o = mac(SRC_OBS_IA, O0, B_PRM, SRC_W'(PRM_OBS_G1), O3, SH_WIDE);
+            instr_o.pred = PRED_RESTART_ALT;
+            instr_o.alt = O0;
           end
-          8'd125: instr_o = control(CTL_REPORT);
+          8'd121: begin  // ib
+            instr_o = mac(SRC_OBS_IB, O6, B_PRM, SRC_W'(PRM_OBS_G1), O2, SH_WIDE);
+            instr_o.pred = PRED_RESTART_ALT;
+            instr_o.alt = O6;
+          end
+          8'd125: instr_o = msub(SRC_OBS_OUT_B, SRC_OBS_EA, B_NORM, O4, SRC_OBS_EB, SH_WIDE - 8'sd1);  // ob
+          8'd126: begin  // oa
+            instr_o = mac(SRC_OBS_OUT_A, SRC_OBS_EB, B_NORM, O4, SRC_OBS_EA, SH_WIDE - 8'sd1);
+            instr_o.ctl = CTL_REPORT;
+          end
           default: instr_o = NOP;
         endcase
       end
@@ -274,16 +282,6 @@ module sid_dp_obs_rom
           8'd135: instr_o = msub(O6, O3, B_CONST, K_ONE, SRC_OBS_PA, SH_WIDE);  // da
           8'd136: instr_o = mac(O7, SRC_OBS_EA, B_NORM, O0, O1, SH_WIDE);  // rb
           8'd137: instr_o = msub(O1, SRC_OBS_EB, B_NORM, O0, O2, SH_WIDE);  // ra
-          8'd140: begin  // ib
-            instr_o = mac(SRC_OBS_IB, O5, B_PRM, SRC_W'(PRM_OBS_G1), O4, SH_WIDE);
-            instr_o.pred = PRED_RESTART_ALT;
-            instr_o.alt = O5;
-          end
-          8'd141: begin  // ia
-            instr_o = mac(SRC_OBS_IA, O6, B_PRM, SRC_W'(PRM_OBS_G1), O3, SH_WIDE);
-            instr_o.pred = PRED_RESTART_ALT;
-            instr_o.alt = O6;
-          end
           8'd142: begin  // eb
             instr_o = msub(SRC_OBS_EB, O5, B_PRM, SRC_W'(PRM_OBS_G2), O7, SH_WIDE);
             instr_o.pred = PRED_RESTART_KILL;
@@ -292,7 +290,21 @@ module sid_dp_obs_rom
             instr_o = msub(SRC_OBS_EA, O6, B_PRM, SRC_W'(PRM_OBS_G2), O1, SH_WIDE);
             instr_o.pred = PRED_RESTART_KILL;
           end
-          8'd148: instr_o = control(CTL_REPORT);
+          8'd144: begin  // ib
+            instr_o = mac(SRC_OBS_IB, O5, B_PRM, SRC_W'(PRM_OBS_G1), O4, SH_WIDE);
+            instr_o.pred = PRED_RESTART_ALT;
+            instr_o.alt = O5;
+          end
+          8'd145: begin  // ia
+            instr_o = mac(SRC_OBS_IA, O6, B_PRM, SRC_W'(PRM_OBS_G1), O3, SH_WIDE);
+            instr_o.pred = PRED_RESTART_ALT;
+            instr_o.alt = O6;
+          end
+          8'd149: instr_o = msub(SRC_OBS_OUT_B, SRC_OBS_EA, B_NORM, O8, SRC_OBS_EB, SH_WIDE - 8'sd1);  // ob
+          8'd150: begin  // oa
+            instr_o = mac(SRC_OBS_OUT_A, SRC_OBS_EB, B_NORM, O8, SRC_OBS_EA, SH_WIDE - 8'sd1);
+            instr_o.ctl = CTL_REPORT;
+          end
           default: instr_o = NOP;
         endcase
       end
@@ -320,79 +332,83 @@ module sid_dp_obs_rom
             instr_o.pred = PRED_OMEGA_SIGN;
           end
           8'd111: instr_o = mac(O1, R_ID, B_TRIG_HI, SRC_SIN_PARK, SRC_ZERO, SH_WIDE);  // kb1
-          8'd112: begin  // eb2
+          8'd112: instr_o = mac(O3, O5, B_NORM, O5, SRC_ZERO, SH_WIDE);  // q
+          8'd113: instr_o = mac(O7, R_ID, B_TRIG_HI, SRC_COS_PARK, SRC_ZERO, SH_WIDE);  // ka1
+          8'd114: instr_o = mac(O8, O4, B_CONST, K_ONE_THIRD, SRC_ZERO, SH_WIDE);  // ma
+          8'd115: begin  // eb2
             instr_o = mac(SRC_OBS_EB, O6, B_TRIG_LO, SRC_COS_PARK, SRC_OBS_EB, SH_WIDE);
             instr_o.pred = PRED_OMEGA_SIGN;
           end
-          8'd113: instr_o = mac(O3, R_ID, B_TRIG_HI, SRC_COS_PARK, SRC_ZERO, SH_WIDE);  // ka1
-          8'd114: instr_o = mac(O6, O5, B_NORM, O5, SRC_ZERO, SH_WIDE);  // q
-          8'd115: instr_o = mac(O7, O4, B_CONST, K_ONE_THIRD, SRC_ZERO, SH_WIDE);  // ma
           8'd116: instr_o = mac(O4, SRC_OBS_IA, B_PRM, SRC_W'(PRM_R), SRC_OBS_EA, SH_WIDE);  // ua1
-          8'd117: instr_o = mac(O8, O2, B_CONST, K_INV_SQRT3, SRC_ZERO, SH_WIDE);  // mb
-          8'd118: instr_o = mac(O2, SRC_OBS_IB, B_PRM, SRC_W'(PRM_R), SRC_OBS_EB, SH_WIDE);  // ub1
-          8'd119: instr_o = mac(O9, O0, B_COEF, SRC_W'(COEF_OBS_SALIENCY), SRC_ZERO, SH_WIDE);  // wc
-          8'd120: instr_o = msub(O0, O6, B_CONST, K_INV_5040, SRC_HUNDRED_TWENTIETH, SH_WIDE);  // z1
-          8'd121: instr_o = msub(O10, O6, B_CONST, K_INV_720, SRC_TWENTY_FOURTH, SH_WIDE);  // y1
+          8'd117: instr_o = mac(O6, O0, B_COEF, SRC_W'(COEF_OBS_SALIENCY), SRC_ZERO, SH_WIDE);  // wc
+          8'd118: instr_o = msub(O0, O3, B_CONST, K_INV_5040, SRC_HUNDRED_TWENTIETH, SH_WIDE);  // z1
+          8'd119: instr_o = msub(O9, O3, B_CONST, K_INV_720, SRC_TWENTY_FOURTH, SH_WIDE);  // y1
+          8'd120: instr_o = mac(O10, O2, B_CONST, K_INV_SQRT3, SRC_ZERO, SH_WIDE);  // mb
+          8'd121: instr_o = mac(O2, SRC_OBS_IB, B_PRM, SRC_W'(PRM_R), SRC_OBS_EB, SH_WIDE);  // ub1
           8'd122: begin  // ua
-            instr_o = mac(O11, R_V, B_NORM, O7, O4, SH_WIDE);
+            instr_o = mac(O11, R_V, B_NORM, O8, O4, SH_WIDE);
             instr_o.neg_c = 1'b1;
           end
           8'd123: instr_o = mac(O4, R_ID, B_TRIG_LO, SRC_SIN_PARK, O1, SH_WIDE);  // kb2
-          8'd124: begin  // ub
-            instr_o = mac(O1, R_V, B_NORM, O8, O2, SH_WIDE);
+          8'd124: begin  // z2
+            instr_o = mac(O1, O3, B_NORM, O0, SRC_SIXTH, SH_WIDE);
             instr_o.neg_c = 1'b1;
           end
-          8'd125: instr_o = mac(O2, R_ID, B_TRIG_LO, SRC_COS_PARK, O3, SH_WIDE);  // ka2
-          8'd126: begin  // z2
-            instr_o = mac(O3, O6, B_NORM, O0, SRC_SIXTH, SH_WIDE);
+          8'd125: begin  // y2
+            instr_o = mac(O0, O3, B_NORM, O9, SRC_ONE, SH_WIDE + 8'sd1);
             instr_o.neg_c = 1'b1;
           end
-          8'd127: begin  // y2
-            instr_o = mac(O0, O6, B_NORM, O10, SRC_ONE, SH_WIDE + 8'sd1);
+          8'd126: instr_o = mac(O8, R_ID, B_TRIG_LO, SRC_COS_PARK, O7, SH_WIDE);  // ka2
+          8'd127: begin  // ub
+            instr_o = mac(O7, R_V, B_NORM, O10, O2, SH_WIDE);
             instr_o.neg_c = 1'b1;
           end
           8'd128: begin  // pa1
-            instr_o = mac(O7, O11, B_COEF, SRC_W'(COEF_TS_LD), SRC_OBS_IA, SH_WIDE);
+            instr_o = mac(O2, O11, B_COEF, SRC_W'(COEF_TS_LD), SRC_OBS_IA, SH_WIDE);
             instr_o.pred = PRED_RESTART_KILL;
           end
-          8'd129: instr_o = mac(O8, R_IQ, B_TRIG_HI, SRC_COS_PARK, O4, SH_WIDE);  // kb3
-          8'd130: begin  // pb1
-            instr_o = mac(O4, O1, B_COEF, SRC_W'(COEF_TS_LD), SRC_OBS_IB, SH_WIDE);
+          8'd129: instr_o = mac(O9, R_IQ, B_TRIG_HI, SRC_COS_PARK, O4, SH_WIDE);  // kb3
+          8'd130: instr_o = mac(O4, O3, B_NORM, O1, SRC_ZERO, SH_WIDE);  // z3
+          8'd131: instr_o = mac(O1, O3, B_NORM, O0, SRC_ZERO, SH_WIDE - 8'sd1);  // cm
+          8'd132: instr_o = msub(O0, R_IQ, B_TRIG_HI, SRC_SIN_PARK, O8, SH_WIDE);  // ka3
+          8'd133: begin  // pb1
+            instr_o = mac(O3, O7, B_COEF, SRC_W'(COEF_TS_LD), SRC_OBS_IB, SH_WIDE);
             instr_o.pred = PRED_RESTART_KILL;
           end
-          8'd131: instr_o = msub(O1, R_IQ, B_TRIG_HI, SRC_SIN_PARK, O2, SH_WIDE);  // ka3
-          8'd132: instr_o = mac(O2, O6, B_NORM, O3, SRC_ZERO, SH_WIDE);  // z3
-          8'd133: instr_o = mac(O3, O6, B_NORM, O0, SRC_ZERO, SH_WIDE - 8'sd1);  // cm
-          8'd134: instr_o = msub(O0, SRC_OBS_PB, B_NORM, O9, O7, SH_WIDE);  // pa
-          8'd135: instr_o = mac(SRC_OBS_PB, R_IQ, B_TRIG_LO, SRC_COS_PARK, O8, SH_WIDE);  // kb
-          8'd136: instr_o = mac(O6, SRC_OBS_PA, B_NORM, O9, O4, SH_WIDE);  // pb
-          8'd137: instr_o = msub(SRC_OBS_PA, R_IQ, B_TRIG_LO, SRC_SIN_PARK, O1, SH_WIDE);  // ka
-          8'd138: instr_o = mac(O1, O5, B_NORM, O2, O5, SH_WIDE);  // s
-          8'd139: instr_o = mac(O2, SRC_OBS_EB, B_NORM, O3, SRC_OBS_EB, SH_WIDE);  // rb1
-          8'd140: instr_o = mac(O4, SRC_OBS_EA, B_NORM, O3, SRC_OBS_EA, SH_WIDE);  // ra1
-          8'd143: instr_o = msub(O3, O6, B_CONST, K_ONE, SRC_OBS_PB, SH_WIDE);  // db
-          8'd144: instr_o = msub(O5, O0, B_CONST, K_ONE, SRC_OBS_PA, SH_WIDE);  // da
-          8'd145: instr_o = mac(O7, SRC_OBS_EA, B_NORM, O1, O2, SH_WIDE);  // rb
-          8'd146: instr_o = msub(O2, SRC_OBS_EB, B_NORM, O1, O4, SH_WIDE);  // ra
-          8'd149: begin  // ib
-            instr_o = mac(SRC_OBS_IB, O3, B_PRM, SRC_W'(PRM_OBS_G1), O6, SH_WIDE);
-            instr_o.pred = PRED_RESTART_ALT;
-            instr_o.alt = O3;
-          end
-          8'd150: begin  // ia
-            instr_o = mac(SRC_OBS_IA, O5, B_PRM, SRC_W'(PRM_OBS_G1), O0, SH_WIDE);
-            instr_o.pred = PRED_RESTART_ALT;
-            instr_o.alt = O5;
-          end
+          8'd134: instr_o = msub(O7, SRC_OBS_PB, B_NORM, O6, O2, SH_WIDE);  // pa
+          8'd135: instr_o = mac(SRC_OBS_PB, R_IQ, B_TRIG_LO, SRC_COS_PARK, O9, SH_WIDE);  // kb
+          8'd136: instr_o = mac(O2, O5, B_NORM, O4, O5, SH_WIDE);  // s
+          8'd137: instr_o = mac(O4, SRC_OBS_EB, B_NORM, O1, SRC_OBS_EB, SH_WIDE);  // rb1
+          8'd138: instr_o = mac(O8, SRC_OBS_EA, B_NORM, O1, SRC_OBS_EA, SH_WIDE);  // ra1
+          8'd139: instr_o = mac(O1, SRC_OBS_PA, B_NORM, O6, O3, SH_WIDE);  // pb
+          8'd140: instr_o = msub(SRC_OBS_PA, R_IQ, B_TRIG_LO, SRC_SIN_PARK, O0, SH_WIDE);  // ka
+          8'd143: instr_o = mac(O0, SRC_OBS_EA, B_NORM, O2, O4, SH_WIDE);  // rb
+          8'd144: instr_o = msub(O3, SRC_OBS_EB, B_NORM, O2, O8, SH_WIDE);  // ra
+          8'd145: instr_o = msub(O2, O1, B_CONST, K_ONE, SRC_OBS_PB, SH_WIDE);  // db
+          8'd146: instr_o = msub(O4, O7, B_CONST, K_ONE, SRC_OBS_PA, SH_WIDE);  // da
           8'd151: begin  // eb
-            instr_o = msub(SRC_OBS_EB, O3, B_PRM, SRC_W'(PRM_OBS_G2), O7, SH_WIDE);
+            instr_o = msub(SRC_OBS_EB, O2, B_PRM, SRC_W'(PRM_OBS_G2), O0, SH_WIDE);
             instr_o.pred = PRED_RESTART_KILL;
           end
           8'd152: begin  // ea
-            instr_o = msub(SRC_OBS_EA, O5, B_PRM, SRC_W'(PRM_OBS_G2), O2, SH_WIDE);
+            instr_o = msub(SRC_OBS_EA, O4, B_PRM, SRC_W'(PRM_OBS_G2), O3, SH_WIDE);
             instr_o.pred = PRED_RESTART_KILL;
           end
-          8'd157: instr_o = control(CTL_REPORT);
+          8'd153: begin  // ib
+            instr_o = mac(SRC_OBS_IB, O2, B_PRM, SRC_W'(PRM_OBS_G1), O1, SH_WIDE);
+            instr_o.pred = PRED_RESTART_ALT;
+            instr_o.alt = O2;
+          end
+          8'd154: begin  // ia
+            instr_o = mac(SRC_OBS_IA, O4, B_PRM, SRC_W'(PRM_OBS_G1), O7, SH_WIDE);
+            instr_o.pred = PRED_RESTART_ALT;
+            instr_o.alt = O4;
+          end
+          8'd158: instr_o = msub(SRC_OBS_OUT_B, SRC_OBS_EA, B_NORM, O5, SRC_OBS_EB, SH_WIDE - 8'sd1);  // ob
+          8'd159: begin  // oa
+            instr_o = mac(SRC_OBS_OUT_A, SRC_OBS_EB, B_NORM, O5, SRC_OBS_EA, SH_WIDE - 8'sd1);
+            instr_o.ctl = CTL_REPORT;
+          end
           default: instr_o = NOP;
         endcase
       end
@@ -445,28 +461,32 @@ module sid_dp_obs_rom
           8'd97: instr_o = mac(O0, SRC_OBS_EB, B_NORM, O3, SRC_OBS_EB, SH_WIDE);  // rb1
           8'd98: instr_o = mac(O5, SRC_OBS_EA, B_NORM, O3, SRC_OBS_EA, SH_WIDE);  // ra1
           8'd101: instr_o = msub(O3, O1, B_CONST, K_ONE, SRC_OBS_PB, SH_WIDE);  // db
-          8'd102: instr_o = msub(O6, O2, B_CONST, K_ONE, SRC_OBS_PA, SH_WIDE);  // da
-          8'd103: instr_o = mac(O7, SRC_OBS_EA, B_NORM, O4, O0, SH_WIDE);  // rb
+          8'd102: instr_o = msub(O7, O2, B_CONST, K_ONE, SRC_OBS_PA, SH_WIDE);  // da
+          8'd103: instr_o = mac(O8, SRC_OBS_EA, B_NORM, O4, O0, SH_WIDE);  // rb
           8'd104: instr_o = msub(O0, SRC_OBS_EB, B_NORM, O4, O5, SH_WIDE);  // ra
-          8'd107: begin  // ib
+          8'd109: begin  // eb
+            instr_o = msub(SRC_OBS_EB, O3, B_PRM, SRC_W'(PRM_OBS_G2), O8, SH_WIDE);
+            instr_o.pred = PRED_RESTART_KILL;
+          end
+          8'd110: begin  // ea
+            instr_o = msub(SRC_OBS_EA, O7, B_PRM, SRC_W'(PRM_OBS_G2), O0, SH_WIDE);
+            instr_o.pred = PRED_RESTART_KILL;
+          end
+          8'd111: begin  // ib
             instr_o = mac(SRC_OBS_IB, O3, B_PRM, SRC_W'(PRM_OBS_G1), O1, SH_WIDE);
             instr_o.pred = PRED_RESTART_ALT;
             instr_o.alt = O3;
           end
-          8'd108: begin  // ia
-            instr_o = mac(SRC_OBS_IA, O6, B_PRM, SRC_W'(PRM_OBS_G1), O2, SH_WIDE);
+          8'd112: begin  // ia
+            instr_o = mac(SRC_OBS_IA, O7, B_PRM, SRC_W'(PRM_OBS_G1), O2, SH_WIDE);
             instr_o.pred = PRED_RESTART_ALT;
-            instr_o.alt = O6;
+            instr_o.alt = O7;
           end
-          8'd109: begin  // eb
-            instr_o = msub(SRC_OBS_EB, O3, B_PRM, SRC_W'(PRM_OBS_G2), O7, SH_WIDE);
-            instr_o.pred = PRED_RESTART_KILL;
+          8'd116: instr_o = msub(SRC_OBS_OUT_B, SRC_OBS_EA, B_NORM, O6, SRC_OBS_EB, SH_WIDE - 8'sd1);  // ob
+          8'd117: begin  // oa
+            instr_o = mac(SRC_OBS_OUT_A, SRC_OBS_EB, B_NORM, O6, SRC_OBS_EA, SH_WIDE - 8'sd1);
+            instr_o.ctl = CTL_REPORT;
           end
-          8'd110: begin  // ea
-            instr_o = msub(SRC_OBS_EA, O6, B_PRM, SRC_W'(PRM_OBS_G2), O0, SH_WIDE);
-            instr_o.pred = PRED_RESTART_KILL;
-          end
-          8'd115: instr_o = control(CTL_REPORT);
           default: instr_o = NOP;
         endcase
       end
@@ -479,89 +499,93 @@ module sid_dp_obs_rom
           8'd64: instr_o = mac(O1, SRC_OMEGA_OBS, B_PRM, SRC_W'(PRM_WSCALE), SRC_ZERO, SH_OMEGA);  // w
           8'd65: instr_o = mac(O3, SRC_OBS_TB, B_COEF, SRC_W'(COEF_INV_INTERVAL), SRC_ZERO, SH_SAMPLE);  // mb1
           8'd66: instr_o = mac(O4, O2, B_NORM, O0, O2, SH_WIDE);  // mag
-          8'd70: instr_o = mac(O0, O1, B_PRM, SRC_W'(PRM_TS), SRC_ZERO, SH_WIDE);  // phi
-          8'd71: instr_o = mac(O2, H_IBETA, B_CONST, K_ONE, SRC_ZERO, SH_WIDE);  // ibeta
-          8'd72: begin  // eb1
-            instr_o = mac(SRC_OBS_EB, O4, B_TRIG_HI, SRC_COS_PARK, SRC_ZERO, SH_WIDE);
-            instr_o.pred = PRED_OMEGA_SIGN;
-          end
+          8'd70: instr_o = mac(O0, SRC_OBS_TA, B_COEF, SRC_W'(COEF_INV_INTERVAL), SRC_ZERO, SH_SAMPLE);  // ma1
+          8'd71: instr_o = mac(O2, O1, B_PRM, SRC_W'(PRM_TS), SRC_ZERO, SH_WIDE);  // phi
+          8'd72: instr_o = mac(O5, H_IBETA, B_CONST, K_ONE, SRC_ZERO, SH_WIDE);  // ibeta
           8'd73: begin  // ea1
             instr_o = msub(SRC_OBS_EA, O4, B_TRIG_HI, SRC_SIN_PARK, SRC_ZERO, SH_WIDE);
             instr_o.pred = PRED_OMEGA_SIGN;
           end
-          8'd76: instr_o = mac(O5, SRC_OBS_TA, B_COEF, SRC_W'(COEF_INV_INTERVAL), SRC_ZERO, SH_SAMPLE);  // ma1
-          8'd77: instr_o = mac(O6, O0, B_NORM, O0, SRC_ZERO, SH_WIDE);  // q
-          8'd78: begin  // eb2
-            instr_o = mac(SRC_OBS_EB, O4, B_TRIG_LO, SRC_COS_PARK, SRC_OBS_EB, SH_WIDE);
+          8'd76: instr_o = mac(O6, O0, B_CONST, K_ONE_THIRD, SRC_ZERO, SH_WIDE);  // ma
+          8'd77: instr_o = mac(O0, O2, B_NORM, O2, SRC_ZERO, SH_WIDE);  // q
+          8'd78: begin  // eb1
+            instr_o = mac(SRC_OBS_EB, O4, B_TRIG_HI, SRC_COS_PARK, SRC_ZERO, SH_WIDE);
             instr_o.pred = PRED_OMEGA_SIGN;
           end
           8'd79: begin  // ea2
             instr_o = msub(SRC_OBS_EA, O4, B_TRIG_LO, SRC_SIN_PARK, SRC_OBS_EA, SH_WIDE);
             instr_o.pred = PRED_OMEGA_SIGN;
           end
-          8'd84: instr_o = mac(O4, O3, B_CONST, K_INV_SQRT3, SRC_ZERO, SH_WIDE);  // mb
-          8'd85: instr_o = mac(O3, SRC_OBS_IB, B_PRM, SRC_W'(PRM_R), SRC_OBS_EB, SH_WIDE);  // ub1
-          8'd86: instr_o = mac(O7, O5, B_CONST, K_ONE_THIRD, SRC_ZERO, SH_WIDE);  // ma
-          8'd87: instr_o = mac(O5, SRC_OBS_IA, B_PRM, SRC_W'(PRM_R), SRC_OBS_EA, SH_WIDE);  // ua1
-          8'd89: instr_o = msub(O8, O6, B_CONST, K_INV_5040, SRC_HUNDRED_TWENTIETH, SH_WIDE);  // z1
-          8'd90: instr_o = msub(O9, O6, B_CONST, K_INV_720, SRC_TWENTY_FOURTH, SH_WIDE);  // y1
-          8'd91: begin  // ub
-            instr_o = mac(O10, R_V, B_NORM, O4, O3, SH_WIDE);
+          8'd84: begin  // eb2
+            instr_o = mac(SRC_OBS_EB, O4, B_TRIG_LO, SRC_COS_PARK, SRC_OBS_EB, SH_WIDE);
+            instr_o.pred = PRED_OMEGA_SIGN;
+          end
+          8'd85: instr_o = mac(O4, SRC_OBS_IA, B_PRM, SRC_W'(PRM_R), SRC_OBS_EA, SH_WIDE);  // ua1
+          8'd87: instr_o = msub(O7, O0, B_CONST, K_INV_5040, SRC_HUNDRED_TWENTIETH, SH_WIDE);  // z1
+          8'd88: instr_o = msub(O8, O0, B_CONST, K_INV_720, SRC_TWENTY_FOURTH, SH_WIDE);  // y1
+          8'd89: instr_o = mac(O9, O3, B_CONST, K_INV_SQRT3, SRC_ZERO, SH_WIDE);  // mb
+          8'd90: instr_o = mac(O3, SRC_OBS_IB, B_PRM, SRC_W'(PRM_R), SRC_OBS_EB, SH_WIDE);  // ub1
+          8'd91: begin  // ua
+            instr_o = mac(O10, R_V, B_NORM, O6, O4, SH_WIDE);
             instr_o.neg_c = 1'b1;
           end
-          8'd93: begin  // ua
-            instr_o = mac(O3, R_V, B_NORM, O7, O5, SH_WIDE);
+          8'd93: begin  // z2
+            instr_o = mac(O4, O0, B_NORM, O7, SRC_SIXTH, SH_WIDE);
             instr_o.neg_c = 1'b1;
           end
-          8'd94: instr_o = mac(O4, O1, B_COEF, SRC_W'(COEF_OBS_SALIENCY), SRC_ZERO, SH_WIDE);  // wc
-          8'd95: begin  // z2
-            instr_o = mac(O1, O6, B_NORM, O8, SRC_SIXTH, SH_WIDE);
+          8'd94: begin  // y2
+            instr_o = mac(O6, O0, B_NORM, O8, SRC_ONE, SH_WIDE + 8'sd1);
             instr_o.neg_c = 1'b1;
           end
-          8'd96: begin  // y2
-            instr_o = mac(O5, O6, B_NORM, O9, SRC_ONE, SH_WIDE + 8'sd1);
+          8'd95: instr_o = mac(O7, O1, B_COEF, SRC_W'(COEF_OBS_SALIENCY), SRC_ZERO, SH_WIDE);  // wc
+          8'd96: begin  // ub
+            instr_o = mac(O1, R_V, B_NORM, O9, O3, SH_WIDE);
             instr_o.neg_c = 1'b1;
           end
-          8'd97: begin  // pb1
-            instr_o = mac(O7, O10, B_COEF, SRC_W'(COEF_TS_LD), SRC_OBS_IB, SH_WIDE);
+          8'd97: begin  // pa1
+            instr_o = mac(O3, O10, B_COEF, SRC_W'(COEF_TS_LD), SRC_OBS_IA, SH_WIDE);
             instr_o.pred = PRED_RESTART_KILL;
           end
-          8'd99: begin  // pa1
-            instr_o = mac(O8, O3, B_COEF, SRC_W'(COEF_TS_LD), SRC_OBS_IA, SH_WIDE);
+          8'd99: instr_o = mac(O8, O0, B_NORM, O4, SRC_ZERO, SH_WIDE);  // z3
+          8'd100: instr_o = mac(O4, O0, B_NORM, O6, SRC_ZERO, SH_WIDE - 8'sd1);  // cm
+          8'd102: begin  // pb1
+            instr_o = mac(O0, O1, B_COEF, SRC_W'(COEF_TS_LD), SRC_OBS_IB, SH_WIDE);
             instr_o.pred = PRED_RESTART_KILL;
           end
-          8'd101: instr_o = mac(O3, O6, B_NORM, O1, SRC_ZERO, SH_WIDE);  // z3
-          8'd102: instr_o = mac(O1, O6, B_NORM, O5, SRC_ZERO, SH_WIDE - 8'sd1);  // cm
-          8'd103: instr_o = mac(O5, SRC_OBS_PA, B_NORM, O4, O7, SH_WIDE);  // pb
-          8'd104: instr_o = mac(SRC_OBS_PA, H_IALPHA, B_CONST, K_ONE, SRC_ZERO, SH_WIDE);  // ka
-          8'd105: instr_o = msub(O6, SRC_OBS_PB, B_NORM, O4, O8, SH_WIDE);  // pa
-          8'd106: instr_o = mac(SRC_OBS_PB, O2, B_CONST, K_ONE, SRC_ZERO, SH_WIDE);  // kb
-          8'd107: instr_o = mac(O2, O0, B_NORM, O3, O0, SH_WIDE);  // s
-          8'd108: instr_o = mac(O0, SRC_OBS_EB, B_NORM, O1, SRC_OBS_EB, SH_WIDE);  // rb1
-          8'd109: instr_o = mac(O3, SRC_OBS_EA, B_NORM, O1, SRC_OBS_EA, SH_WIDE);  // ra1
-          8'd112: instr_o = msub(O1, O5, B_CONST, K_ONE, SRC_OBS_PB, SH_WIDE);  // db
-          8'd113: instr_o = msub(O4, O6, B_CONST, K_ONE, SRC_OBS_PA, SH_WIDE);  // da
-          8'd114: instr_o = mac(O7, SRC_OBS_EA, B_NORM, O2, O0, SH_WIDE);  // rb
-          8'd115: instr_o = msub(O0, SRC_OBS_EB, B_NORM, O2, O3, SH_WIDE);  // ra
-          8'd118: begin  // ib
-            instr_o = mac(SRC_OBS_IB, O1, B_PRM, SRC_W'(PRM_OBS_G1), O5, SH_WIDE);
-            instr_o.pred = PRED_RESTART_ALT;
-            instr_o.alt = O1;
-          end
-          8'd119: begin  // ia
-            instr_o = mac(SRC_OBS_IA, O4, B_PRM, SRC_W'(PRM_OBS_G1), O6, SH_WIDE);
-            instr_o.pred = PRED_RESTART_ALT;
-            instr_o.alt = O4;
-          end
+          8'd103: instr_o = msub(O1, SRC_OBS_PB, B_NORM, O7, O3, SH_WIDE);  // pa
+          8'd104: instr_o = mac(SRC_OBS_PB, O5, B_CONST, K_ONE, SRC_ZERO, SH_WIDE);  // kb
+          8'd105: instr_o = mac(O3, O2, B_NORM, O8, O2, SH_WIDE);  // s
+          8'd106: instr_o = mac(O5, SRC_OBS_EB, B_NORM, O4, SRC_OBS_EB, SH_WIDE);  // rb1
+          8'd107: instr_o = mac(O6, SRC_OBS_EA, B_NORM, O4, SRC_OBS_EA, SH_WIDE);  // ra1
+          8'd108: instr_o = mac(O4, SRC_OBS_PA, B_NORM, O7, O0, SH_WIDE);  // pb
+          8'd109: instr_o = mac(SRC_OBS_PA, H_IALPHA, B_CONST, K_ONE, SRC_ZERO, SH_WIDE);  // ka
+          8'd112: instr_o = mac(O0, SRC_OBS_EA, B_NORM, O3, O5, SH_WIDE);  // rb
+          8'd113: instr_o = msub(O5, SRC_OBS_EB, B_NORM, O3, O6, SH_WIDE);  // ra
+          8'd114: instr_o = msub(O3, O4, B_CONST, K_ONE, SRC_OBS_PB, SH_WIDE);  // db
+          8'd115: instr_o = msub(O6, O1, B_CONST, K_ONE, SRC_OBS_PA, SH_WIDE);  // da
           8'd120: begin  // eb
-            instr_o = msub(SRC_OBS_EB, O1, B_PRM, SRC_W'(PRM_OBS_G2), O7, SH_WIDE);
+            instr_o = msub(SRC_OBS_EB, O3, B_PRM, SRC_W'(PRM_OBS_G2), O0, SH_WIDE);
             instr_o.pred = PRED_RESTART_KILL;
           end
           8'd121: begin  // ea
-            instr_o = msub(SRC_OBS_EA, O4, B_PRM, SRC_W'(PRM_OBS_G2), O0, SH_WIDE);
+            instr_o = msub(SRC_OBS_EA, O6, B_PRM, SRC_W'(PRM_OBS_G2), O5, SH_WIDE);
             instr_o.pred = PRED_RESTART_KILL;
           end
-          8'd126: instr_o = control(CTL_REPORT);
+          8'd122: begin  // ib
+            instr_o = mac(SRC_OBS_IB, O3, B_PRM, SRC_W'(PRM_OBS_G1), O4, SH_WIDE);
+            instr_o.pred = PRED_RESTART_ALT;
+            instr_o.alt = O3;
+          end
+          8'd123: begin  // ia
+            instr_o = mac(SRC_OBS_IA, O6, B_PRM, SRC_W'(PRM_OBS_G1), O1, SH_WIDE);
+            instr_o.pred = PRED_RESTART_ALT;
+            instr_o.alt = O6;
+          end
+          8'd127: instr_o = msub(SRC_OBS_OUT_B, SRC_OBS_EA, B_NORM, O2, SRC_OBS_EB, SH_WIDE - 8'sd1);  // ob
+          8'd128: begin  // oa
+            instr_o = mac(SRC_OBS_OUT_A, SRC_OBS_EB, B_NORM, O2, SRC_OBS_EA, SH_WIDE - 8'sd1);
+            instr_o.ctl = CTL_REPORT;
+          end
           default: instr_o = NOP;
         endcase
       end

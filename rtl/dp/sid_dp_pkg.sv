@@ -25,6 +25,9 @@ package sid_dp_pkg;
   // observer states by their codes from SRC_OBS_IA: i_hat, e_hat and i_prev, alpha then beta
   localparam int OBS_STATES = 6;
   localparam int OBS_PC_W = 8;
+  // obs.valid follows done by this many cycles, the latency of an entry word issued with the report
+  localparam int OBS_ENTRY_DELAY = 6;
+  localparam int OBS_WAIT_W = 3;
   localparam int FLAG_W = 5;
   localparam int COUNT_W = 32;
 
@@ -92,13 +95,16 @@ package sid_dp_pkg;
   localparam sid_dp_src_t SRC_OBS_EB = 7'd99;
   localparam sid_dp_src_t SRC_OBS_PA = 7'd100;
   localparam sid_dp_src_t SRC_OBS_PB = 7'd101;
-  localparam sid_dp_src_t SRC_OMEGA_OBS = 7'd102;
-  localparam sid_dp_src_t SRC_OBS_TA = 7'd103;
-  localparam sid_dp_src_t SRC_OBS_TB = 7'd104;
-  localparam sid_dp_src_t SRC_SIXTH = 7'd105;
-  localparam sid_dp_src_t SRC_TWENTY_FOURTH = 7'd106;
-  localparam sid_dp_src_t SRC_HUNDRED_TWENTIETH = 7'd107;
-  localparam sid_dp_src_t SRC_HALF = 7'd108;
+  // written only: the emf of the observer entry
+  localparam sid_dp_src_t SRC_OBS_OUT_A = 7'd102;
+  localparam sid_dp_src_t SRC_OBS_OUT_B = 7'd103;
+  localparam sid_dp_src_t SRC_OMEGA_OBS = 7'd104;
+  localparam sid_dp_src_t SRC_OBS_TA = 7'd105;
+  localparam sid_dp_src_t SRC_OBS_TB = 7'd106;
+  localparam sid_dp_src_t SRC_SIXTH = 7'd107;
+  localparam sid_dp_src_t SRC_TWENTY_FOURTH = 7'd108;
+  localparam sid_dp_src_t SRC_HUNDRED_TWENTIETH = 7'd109;
+  localparam sid_dp_src_t SRC_HALF = 7'd110;
 
   // codes below COEF_WORDS name the words of the bank being prepared in a preparation job
   localparam int BANK_INDEX_W = $clog2(COEF_WORDS);
