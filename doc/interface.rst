@@ -2109,25 +2109,26 @@ The datapath latches every job field in the issue cycle. Counting the issue cycl
      - cycle 91
      - cycle 16 (no record, no STATUS update)
    * - ``job.busy`` high, observer job
-     - cycles 1 to 119, with a re-seed 1 to 128
-     - cycles 1 to 151, with a re-seed 1 to 160
-     - cycles 1 to 118, with a re-seed 1 to 129
+     - cycles 1 to 120, with a re-seed 1 to 129
+     - cycles 1 to 153, with a re-seed 1 to 162
+     - cycles 1 to 120, with a re-seed 1 to 131
      - \-
    * - ``job.done``, ``rec.valid`` and STATUS update, observer job
-     - cycle 119, with a re-seed 128
-     - cycle 151, with a re-seed 160
-     - cycle 118, with a re-seed 129
+     - cycle 120, with a re-seed 129
+     - cycle 153, with a re-seed 162
+     - cycle 120, with a re-seed 131
      - \-
    * - ``obs.valid``, observer job
-     - cycle 120, with a re-seed 129
-     - cycle 152, with a re-seed 161
-     - cycle 119, with a re-seed 130
+     - cycle 126, with a re-seed 135
+     - cycle 159, with a re-seed 168
+     - cycle 126, with a re-seed 137
      - \-
 
 An observer job has ``job.observe`` set, and a re-seed job also ``job.reseed`` without
 ``job.restart``. A restart job takes the length without a re-seed. ``vref.valid`` comes in the same
 cycle with or without the observer. ``done`` pulses in the last cycle in which ``busy`` is high, so
-the next job can issue in the cycle after ``done``. An issue while ``busy`` is high is ignored. ``pm.dp_busy`` equals ``job.busy``. The
+the next job can issue in the cycle after ``done``. An issue while ``busy`` is high is ignored. ``pm.dp_busy`` is high while ``job.busy`` is high and, after ``done`` of an observer job, up to and
+including the cycle of ``obs.valid``, so that the datapath clock runs until the entry has left. The
 parameter set is read only from cycle 2 on, so a set applied together with the job is the one used.
 The integrator and last-voltage state of the axis and the words of a coefficient bank are written at
 the latest at the end of the ``done`` cycle, before the next job can read them. A preparation job
@@ -2605,11 +2606,18 @@ c (word 16), 1/N (word 13) and V the guarded DC link:
 * Rot(phi) e = e + (C - 1) e + S J e, with the series in Horner form.
 * A re-seed takes \|e_hat\| from one Newton-Raphson step of the inverse square root.
 
-``obs.valid`` pulses in the cycle after ``done``, because the last state write lands in the ``done``
-cycle. ``age`` is ``job.age`` plus the cycles from the issue to ``valid``, saturating at 65535. The
-fields hold their values between entries.
+The entry's EMF e_out = e_hat - (phi / 2) J e_hat, that is (e_hat_alpha + (phi / 2) e_hat_beta,
+e_hat_beta - (phi / 2) e_hat_alpha), is formed from the new e_hat by two instructions with phi
+rounded to an 18-bit mantissa, and e_hat keeps the unturned value. These instructions can issue up
+to the cycle before ``done`` and write ``obs.e_alpha`` and ``obs.e_beta`` directly, so both can change
+in the cycles before ``obs.valid`` and are valid only with it. ``obs.valid`` pulses
+OBS_ENTRY_DELAY = 6 cycles after ``done``, with ``obs.axis`` of the job and ``obs.age`` equal to
+``job.age`` plus the cycles from the issue to ``obs.valid``, saturated at 65535. The next job can
+issue in the cycle after ``done`` as usual. A core reset between ``done`` and ``obs.valid`` drops the
+entry.
 
-i_hat, e_hat and i_prev are within 2 LSB of Q1.15 of a double-precision model fed the same inputs,
+i_hat, e_hat and i_prev after the job, and e_out against the model's e_hat turned back by phi / 2,
+are within 2 LSB of Q1.15 of a double-precision model fed the same inputs,
 the design's states, U and P, the parameter words' exact values and 1/N exact, when the bank holds the
 prepared words of the active set inside the ranges of the preparation program and of words 16 and 17,
 0 <= G1 <= 1 and G2 Ts / Ld <= 1/2, \|phi\| <= 0.7, \|w_obs\| <= 3 and \|w_obs (Ld - Lq)\| \|i_prev\| <= 2,
@@ -2617,9 +2625,9 @@ prepared words of the active set inside the ranges of the preparation program an
 are at most N. G2 multiplies the error of the prediction, mostly the rounding of words 0, 13 and 16,
 which is why G2 Ts / Ld is bounded.
 
-The observer needs 36 to 44 instructions (45 to 53 with a re-seed), against 26, 16 and 19 idle issue
+The observer needs 38 to 46 instructions (47 to 55 with a re-seed), against 26, 16 and 19 idle issue
 slots before the report of the PI, deadbeat and hysteresis-reference programs, so an observer job is
-27 to 42 cycles longer than the same law's job with a sensor.
+28 to 44 cycles longer than the same law's job with a sensor.
 
 Outputs
 -------
@@ -5043,7 +5051,7 @@ The units exchange these signals for the feature, in addition to those of the ea
      - one-cycle pulse: an observer entry of axis ``obs.axis``
    * - ``obs.e_alpha``, ``obs.e_beta``
      - datapath, ``sid_rdc``
-     - the estimated EMF e_hat, signed 32 bits with 26 fraction bits, per unit
+     - the entry's EMF e_out, signed 32 bits with 26 fraction bits, per unit, valid with ``obs.valid``
    * - ``obs.age``
      - datapath, ``sid_rdc``
      - cycles from the window centre of the job's samples to the cycle of ``obs.valid``, saturating at
