@@ -16,10 +16,24 @@ module sid_dp_bank
 
   localparam int BANKS = 2 * NUM_AXES;
 
-  sid_word_t bank_q[BANKS][COEF_WORDS];
+  // one flop array per bank, each word with its own enable, so that the file is never taken
+  // for a memory, whose size synthesis limits
+  sid_coef_words_t bank_q[BANKS];
   logic [AXIS_W:0] index;
 
   assign index = {axis_i, bank_i};
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    for (genvar w = 0; w < COEF_WORDS; w++) begin : g_word
+      always_ff @(posedge clk_i) begin
+        if (!rst_ni) begin
+          bank_q[b][w] <= '0;
+        end else if (write_i && index == (AXIS_W + 1)'(b) && word_i == BANK_INDEX_W'(w)) begin
+          bank_q[b][w] <= data_i;
+        end
+      end
+    end
+  end
 
   // words of the job's bank, with the write of the cycle
   always_comb begin
@@ -28,24 +42,10 @@ module sid_dp_bank
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      for (int b = 0; b < BANKS; b++) begin
-        for (int w = 0; w < COEF_WORDS; w++) begin
-          bank_q[b][w] <= '0;
-        end
-      end
-    end else if (write_i) begin
-      bank_q[index][word_i] <= data_i;
-    end
-  end
-
   // active bank of every axis for readback
   always_comb begin
     for (int n = 0; n < NUM_AXES; n++) begin
-      for (int w = 0; w < COEF_WORDS; w++) begin
-        active_o[n][w] = bank_q[{AXIS_W'(n), active_i[n]}][w];
-      end
+      active_o[n] = bank_q[{AXIS_W'(n), active_i[n]}];
     end
   end
 
