@@ -14,7 +14,8 @@ module sid_pm_formal
     input logic [NUM_AXES-1:0] lend,
     input logic [NUM_AXES*CH_PER_AXIS-1:0] ch_enable,
     input logic [NUM_RES-1:0] res_on,
-    input logic res_busy
+    input logic res_busy,
+    input logic [NUM_AXES-1:0] sensorless
 );
 
   // unit under proof
@@ -40,6 +41,7 @@ module sid_pm_formal
     cfg.lend = lend;
     cfg.res_on = res_on;
     pm.res_busy = res_busy;
+    cfg.sensorless = sensorless;
     for (int n = 0; n < NUM_AXES; n++) begin
       cfg.ch_enable[n] = ch_enable[n*CH_PER_AXIS+:CH_PER_AXIS];
       lend_active[n]   = lend[n] && (|ch_enable[n*CH_PER_AXIS+:CH_PER_AXIS]);
@@ -68,6 +70,7 @@ module sid_pm_formal
   logic cordic_want_q;
   logic cap_want_q;
   logic res_want_q;
+  logic observer_want_q;
   logic [NUM_AXES-1:0] lend_q;
 
   always_ff @(posedge clk_i) begin
@@ -77,6 +80,7 @@ module sid_pm_formal
     cordic_want_q <= req_valid || cordic_busy;
     cap_want_q <= cap_busy && !pm.parked;
     res_want_q <= (res_on != '0) || res_busy;
+    observer_want_q <= ((sensorless & axis_enable) != '0) && !pm.parked;
     lend_q <= lend_active;
   end
 
@@ -98,6 +102,13 @@ module sid_pm_formal
 
   // lent channels and resolvers stay clocked in every park state
   assert property (@(posedge clk_i) !initialized || !res_want_q || pm.en_res);
+
+  // the resolver domain runs for an enabled sensorless axis outside park, and only then when no
+  // resolver is on and the unit is idle
+  assert property (@(posedge clk_i) !initialized || !observer_want_q || pm.en_res);
+  assert property (@(posedge clk_i)
+      !initialized || !core_run_q || !(rst_ni && presetn_i) || res_want_q || observer_want_q ||
+      !pm.en_res);
   assert property (@(posedge clk_i) !initialized || ((lend_q & ~pm.en_filter) == '0));
 
 endmodule

@@ -29,6 +29,7 @@ module sid_sched_formal
     input sid_pair_e res_pair,
     input logic [EVENT_TAG_W-1:0] res_tag,
     input logic [NUM_AXES-1:0] angle_valid,
+    input logic [NUM_AXES-1:0] sensorless,
     input logic [NUM_AXES-1:0] compares_ready,
     input logic [NUM_AXES-1:0] vref_valid,
     input logic job_busy,
@@ -48,6 +49,7 @@ module sid_sched_formal
   sid_event_if events ();
   sid_sample_if sample ();
   sid_angle_if angle ();
+  sid_switch_if sw ();
   sid_job_if job ();
   sid_vref_if vref ();
   sid_trip_if trip ();
@@ -57,6 +59,7 @@ module sid_sched_formal
     cfg.axis_enable = axis_enable;
     cfg.commit_pending = commit_pending;
     cfg.host_reset = 1'b0;
+    cfg.sensorless = sensorless;
     for (int n = 0; n < NUM_AXES; n++) begin
       cfg.ch_enable[n] = ch_enable[n];
       cfg.ref_dq[n] = '0;
@@ -68,6 +71,10 @@ module sid_sched_formal
       sample.settled[n] = settled[n];
       sample.fault[n] = fault[n];
       angle.omega[n] = '0;
+      angle.omega_obs[n] = '0;
+      for (int k = 0; k < NUM_LEGS; k++) begin
+        sw.ontime_obs[n][k] = '0;
+      end
       for (int c = 0; c < CH_PER_AXIS; c++) begin
         sample.data[n][c] = '0;
       end
@@ -103,6 +110,7 @@ module sid_sched_formal
       .events(events),
       .sample(sample),
       .angle(angle),
+      .sw(sw),
       .job(job),
       .vref(vref),
       .trip(trip),
@@ -169,15 +177,19 @@ module sid_sched_formal
     reserve_q <= u_sched.reserve_valid;
   end
 
-  // outcome of each slot seen at the ports, one cycle after the pick
+  // Outcome of each slot one cycle after the pick. A gate skip gives no evt_skipped, so skips are
+  // taken from the unit.
   logic [NUM_AXES-1:0] issued;
   logic [NUM_AXES-1:0] skipped;
   logic [NUM_AXES-1:0] overrun;
 
+  always_ff @(posedge clk_i) begin
+    skipped <= u_sched.skip;
+  end
+
   always_comb begin
     for (int n = 0; n < NUM_AXES; n++) begin
       issued[n]  = job.issue && (job.kind == JOB_CONTROL) && (job.axis == AXIS_W'(unsigned'(n)));
-      skipped[n] = cfg.evt_skipped[n];
       overrun[n] = cfg.evt_overrun[n];
     end
   end
@@ -340,6 +352,41 @@ module sid_sched_formal
     `SID_PROVEN(!checking || (outstanding[n] == slot_trig_q[n]));
     `SID_PROVEN(!checking || !issued[n] || !samples_bad_q[n]);
   end
+
+`ifndef FORMAL_PICK
+`ifndef FORMAL_PROGRESS
+  // A gate skip gives no evt_skipped and no missed cause, and leaves the run of missed events of
+  // an enabled axis as it was. Every other skip pulses evt_skipped. Only the safety run proves
+  // this, because the other runs do not need it. The two low bits of the run stand for the whole
+  // count to keep the proof short. A step of the run below saturation changes them, and so does a
+  // clear unless the run was a multiple of four. The bound checker compares the whole count.
+  localparam int RUN_BITS = 2;
+
+  logic [NUM_AXES-1:0][RUN_BITS-1:0] run;
+  logic [NUM_AXES-1:0][RUN_BITS-1:0] run_q;
+  logic [NUM_AXES-1:0] gate_skipped;
+
+  always_ff @(posedge clk_i) begin
+    gate_skipped <= u_sched.skip & ~angle_valid;
+  end
+
+  always_comb begin
+    for (int n = 0; n < NUM_AXES; n++) begin
+      run[n] = cfg.sched_status[n][2][16+:RUN_BITS];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    run_q <= run;
+  end
+
+  for (genvar n = 0; n < NUM_AXES; n++) begin : g_gate
+    `SID_PROVEN(!checking || (cfg.evt_skipped[n] == (skipped[n] && !gate_skipped[n])));
+    `SID_PROVEN(!checking || !(gate_skipped[n] && faults.missed[n]));
+    `SID_PROVEN(!checking || !gate_skipped[n] || emptied_q[n] || (run[n] == run_q[n]));
+  end
+`endif
+`endif
 
   // Pairs of each axis's latest event, by the event tag that the angle unit counts. A slot holds a
   // pair only when one with its event's tag has come, so every issued job has both of its own.

@@ -129,6 +129,11 @@ module sid_pm
   assign axis_run   = (state_q == PARK_PARKED) ? '0 : cfg.axis_enable;
   assign res_active = (|cfg.res_on) || pm.res_busy;
 
+  // the observer slots of enabled sensorless axes run in the resolver domain
+  logic sensorless_active;
+
+  assign sensorless_active = (|(cfg.sensorless & cfg.axis_enable)) && !parked_q;
+
   // domain enable registers
   logic en_dp_q;
   logic en_cordic_q;
@@ -151,7 +156,7 @@ module sid_pm
       en_cordic_q <= angle.req_valid || pm.cordic_busy;
       en_axis_q <= axis_run;
       en_filter_q <= axis_run | lend_active;
-      en_res_q <= res_active;
+      en_res_q <= res_active || sensorless_active;
       en_cap_q <= pm.cap_busy && !parked_q;
     end
   end

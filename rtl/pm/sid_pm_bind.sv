@@ -20,5 +20,7 @@ bind sid_pm sid_pm_checker u_sid_pm_checker (
     .lend(cfg.lend),
     .ch_enable(cfg.ch_enable),
     .res_on(cfg.res_on),
-    .res_busy(pm.res_busy)
+    .res_busy(pm.res_busy),
+    .sensorless(cfg.sensorless),
+    .axis_enable(cfg.axis_enable)
 );

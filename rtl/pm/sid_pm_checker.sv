@@ -22,7 +22,9 @@ module sid_pm_checker
     input logic [NUM_AXES-1:0] lend,
     input logic [CH_PER_AXIS-1:0] ch_enable[NUM_AXES],
     input logic [NUM_RES-1:0] res_on,
-    input logic res_busy
+    input logic res_busy,
+    input logic [NUM_AXES-1:0] sensorless,
+    input logic [NUM_AXES-1:0] axis_enable
 );
 
   logic reset_active;
@@ -44,6 +46,20 @@ module sid_pm_checker
 
   assert property (@(posedge clk_i) (res_on != '0) || res_busy |=> en_res)
   else $error("resolver enable low while a resolver is on or busy");
+
+  assert property (@(posedge clk_i) ((sensorless & axis_enable) != '0) && !parked |=> en_res)
+  else $error("resolver enable low while a sensorless axis runs");
+
+  // the resolver domain was wanted in the previous cycle
+  logic res_wanted_q;
+
+  always_ff @(posedge clk_i) begin
+    res_wanted_q <= reset_active || (res_on != '0) || res_busy ||
+        (((sensorless & axis_enable) != '0) && !parked);
+  end
+
+  assert property (@(posedge clk_i) disable iff (reset_active) !res_wanted_q |-> !en_res)
+  else $error("resolver enable high without a resolver, a busy unit or a sensorless axis");
 
   assert property (@(posedge clk_i) (en_filter & en_axis) == en_axis)
   else $error("modulator domain enabled without its filter domain");

@@ -13,7 +13,8 @@ module sid_pwm
     sid_switch_if.pwm sw,
     sid_trip_if.unit trip,
     sid_gate_if.pwm gate,
-    sid_pm_if.unit pm
+    sid_pm_if.unit pm,
+    sid_angle_if.pwm angle
 );
 
   localparam int PHASE_W = PERIOD_W + 1;
@@ -161,8 +162,10 @@ module sid_pwm
 
   assign shadow_has = shadow_full_q || compares_ready;
   assign lock_lost = cfg.evt_lock_lost[AXIS];
+  // An axis without a valid angle is held off like a disabled one, so compares written before the
+  // angle returned never load.
   assign clear_now = !cfg.axis_enable[AXIS] || pm.parked || !pm.en_axis[AXIS] ||
-      trip.released[AXIS] || lock_lost;
+      trip.released[AXIS] || lock_lost || !angle.valid[AXIS];
 
   // compares for a new PERIOD load at a zero vertex in every load mode, so no low pulse spans it
   logic period_new;
@@ -254,6 +257,8 @@ module sid_pwm
   logic fire;
   point_e fire_kind;
   logic fire_apply;
+  logic fire_from_slot;
+  logic [$clog2(SLOTS)-1:0] fire_slot;
   logic slot_free;
   logic [$clog2(SLOTS)-1:0] free_index;
   sid_time_t deadline_q;
@@ -295,11 +300,15 @@ module sid_pwm
     fire = point_next && event_delay == '0;
     fire_kind = point_kind;
     fire_apply = events.apply_next[AXIS];
+    fire_from_slot = 1'b0;
+    fire_slot = '0;
     for (int i = SLOTS - 1; i >= 0; i--) begin
       if (slot_active_q[i] && slot_remain_q[i] == 16'd1) begin
         fire = 1'b1;
         fire_kind = slot_kind_q[i];
         fire_apply = slot_apply_q[i];
+        fire_from_slot = 1'b1;
+        fire_slot = i[$clog2(SLOTS)-1:0];
       end
     end
     if (cfg.restart) begin
@@ -532,6 +541,8 @@ module sid_pwm
   logic changeover_start;
   sid_period_t compare_in_use[NUM_LEGS];
   sid_period_t ontime[NUM_LEGS];
+  logic [NUM_LEGS-1:0] switch_state;
+  sid_period_t ontime_obs[NUM_LEGS];
 
   assign changeover_start = change_law_q && running_q && !clear_now && hyst_active;
 
@@ -583,7 +594,25 @@ module sid_pwm
       .hyst_o(hyst_active),
       .changeover_o(changeover),
       .compare_o(compare_in_use),
-      .ontime_o(ontime)
+      .ontime_o(ontime),
+      .state_o(switch_state)
+  );
+
+  // on-times between the carrier points of the sample mode, for the observer
+  sid_pwm_obs #(
+      .SLOTS(SLOTS)
+  ) u_obs (
+      .clk_i(clk_axis_i),
+      .rst_ni(rst_ni),
+      .state_i(switch_state),
+      .point_i(point_next),
+      .store_i(point_next && event_delay != '0 && slot_free),
+      .store_slot_i(free_index),
+      .fire_i(fire),
+      .fire_from_slot_i(fire_from_slot),
+      .fire_slot_i(fire_slot),
+      .sample_event_i(sample_event_q),
+      .ontime_o(ontime_obs)
   );
 
   logic [GATES_PER_AXIS-1:0] gate_request;
@@ -628,6 +657,7 @@ module sid_pwm
   assign sw.hyst_active[AXIS] = hyst_active;
   for (genvar k = 0; k < NUM_LEGS; k++) begin : g_ontime
     assign sw.ontime[AXIS][k] = ontime[k];
+    assign sw.ontime_obs[AXIS][k] = ontime_obs[k];
   end
 
   assign cfg.pwm_status[AXIS][0] = {

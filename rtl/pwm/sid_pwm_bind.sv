@@ -14,5 +14,8 @@ bind sid_pwm sid_pwm_checker u_sid_pwm_checker (
     .rising(rising_q),
     .turning(turning_q),
     .changeover(u_out.changeover_q),
-    .hyst(u_out.hyst_q)
+    .hyst(u_out.hyst_q),
+    .angle_valid(angle.valid[AXIS]),
+    .sample_event(sample_event_q),
+    .ontime_obs(ontime_obs)
 );

@@ -16,7 +16,10 @@ module sid_pwm_checker
     input logic rising,
     input logic turning,
     input logic changeover,
-    input logic hyst
+    input logic hyst,
+    input logic angle_valid,
+    input logic sample_event,
+    input sid_period_t ontime_obs[NUM_LEGS]
 );
 
   localparam int REFERENCE_LATENCY = 10;
@@ -70,6 +73,25 @@ module sid_pwm_checker
 
   a_idle_off :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !running |-> request == '0);
+
+  // an axis without a valid angle switches nothing from the next cycle on
+  a_angle_off :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !angle_valid |=> !running);
+
+  // the observer on-times change only after a sample event
+  logic sample_event_q;
+  sid_period_t ontime_obs_q[NUM_LEGS];
+
+  always_ff @(posedge clk_axis_i) begin
+    sample_event_q <= sample_event;
+    ontime_obs_q   <= ontime_obs;
+  end
+
+  for (genvar k = 0; k < NUM_LEGS; k++) begin : g_ontime
+    a_ontime_obs_hold :
+    assert property (@(posedge clk_axis_i) disable iff (!rst_ni)
+        !sample_event_q |-> ontime_obs[k] == ontime_obs_q[k]);
+  end
 
   a_carrier_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

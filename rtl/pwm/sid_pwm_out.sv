@@ -31,7 +31,8 @@ module sid_pwm_out
     output logic hyst_o,
     output logic changeover_o,
     output sid_period_t compare_o[NUM_LEGS],
-    output sid_period_t ontime_o[NUM_LEGS]
+    output sid_period_t ontime_o[NUM_LEGS],
+    output logic [NUM_LEGS-1:0] state_o
 );
 
   localparam logic [DEAD_W-1:0] DEAD_MAX = '1;
@@ -326,6 +327,8 @@ module sid_pwm_out
         request_q[2*k+1] <= low_d;
       end
     end
+
+    assign state_o[k] = switch_d;
 
     // on-time over the sample interval
     always_ff @(posedge clk_i) begin

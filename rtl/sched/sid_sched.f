@@ -1,2 +1,3 @@
 rtl/sched/sid_sched_track.sv
+rtl/sched/sid_sched_obs.sv
 rtl/sched/sid_sched.sv

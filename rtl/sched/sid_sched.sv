@@ -8,6 +8,7 @@ module sid_sched
     sid_event_if.sched events,
     sid_sample_if.sched sample,
     sid_angle_if.sched angle,
+    sid_switch_if.sched sw,
     sid_job_if.sched job,
     sid_vref_if.sched vref,
     sid_trip_if.unit trip,
@@ -26,6 +27,8 @@ module sid_sched
   localparam int ST_LATENCY = 3;
   localparam int ST_APPLY = 4;
   localparam int ST_STATE = 5;
+  localparam int ST_GATE_SKIPS = 6;
+  localparam int EVENT_DELAY_WORD = CFG_PWM_FIRST + 1;
 
   typedef struct packed {
     logic [14:0] reserved;
@@ -98,6 +101,7 @@ module sid_sched
   logic [NUM_AXES-1:0] init_request;
   logic [NUM_AXES-1:0] restart_request;
   logic [NUM_AXES-1:0] axis_enable_q;
+  logic [NUM_AXES-1:0] angle_valid_q;
   logic parked_q;
   sid_law_e law_prev[NUM_AXES];
 
@@ -106,6 +110,7 @@ module sid_sched
   logic [COUNT_W-1:0] refill_count[NUM_AXES];
   logic [COUNT_W-1:0] late_count[NUM_AXES];
   logic [COUNT_W-1:0] skip_count[NUM_AXES];
+  logic [COUNT_W-1:0] gate_skip_count[NUM_AXES];
   logic [COUNT_W-1:0] miss_run[NUM_AXES];
   logic [COUNT_W-1:0] apply_job_count[NUM_AXES];
   logic [COUNT_W-1:0] apply_free_count[NUM_AXES];
@@ -117,6 +122,8 @@ module sid_sched
   logic [NUM_AXES-1:0] slot_clear;
   logic [NUM_AXES-1:0] complete;
   logic [NUM_AXES-1:0] skip;
+  logic [NUM_AXES-1:0] gate_skip;
+  logic [NUM_AXES-1:0] check_skip;
   logic [NUM_AXES-1:0] ready;
   logic [NUM_AXES-1:0] result_here;
   logic [NUM_AXES-1:0] pair_stale;
@@ -130,6 +137,10 @@ module sid_sched
       complete[n] = slot_trig[n] && slot_samples[n] && slot_park[n] && slot_out[n];
       skip[n] = complete[n] && (sample_bad[n] || !coef_valid_q[n] || !angle.valid[n]);
       ready[n] = complete[n] && !sample_bad[n] && coef_valid_q[n] && angle.valid[n];
+      // A slot that waits for its angle is a gate skip whatever its samples. It neither counts
+      // toward the missed cause nor pulses evt_skipped, so a loss of the angle raises one cause.
+      gate_skip[n] = skip[n] && !angle.valid[n];
+      check_skip[n] = skip[n] && angle.valid[n];
       result_here[n] = angle.res_valid && (angle.res_axis == AXIS_W'(unsigned'(n)));
       pair_stale[n] = result_here[n] && (angle.res_tag != event_tag_q[n]);
       pair_park[n] = result_here[n] && !pair_stale[n] && (angle.res_pair == PAIR_PARK);
@@ -438,6 +449,27 @@ module sid_sched
     );
   end
 
+  // observer inputs of each axis
+  logic [OBS_AGE_W-1:0] obs_age[NUM_AXES];
+  sid_period_t obs_ontime[NUM_AXES][NUM_LEGS];
+  logic [NUM_AXES-1:0] obs_reseed;
+
+  for (genvar n = 0; n < NUM_AXES; n++) begin : g_obs
+    sid_sched_obs u_obs (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .sample_event_i(events.sample_event[n]),
+        .event_delay_i(cfg.cfg[n][EVENT_DELAY_WORD][PERIOD_W-1:0]),
+        .sample_valid_i(sample.valid[n]),
+        .ontime_i(sw.ontime_obs[n]),
+        .missed_i(skip[n] || refill[n]),
+        .issue_i(issue_control[n]),
+        .age_o(obs_age[n]),
+        .ontime_o(obs_ontime[n]),
+        .reseed_o(obs_reseed[n])
+    );
+  end
+
   // integrator flags
   logic [NUM_AXES-1:0] law_to_pi;
   logic [NUM_AXES-1:0] restart_set;
@@ -447,7 +479,8 @@ module sid_sched
     for (int n = 0; n < NUM_AXES; n++) begin
       law_to_pi[n] = (mode[n].law == LAW_PI) && (law_prev[n] != LAW_PI);
       restart_set[n] = trip.released[n] || trip.override[n] ||
-          (cfg.axis_enable[n] && !axis_enable_q[n]) || (parked_q && !pm.parked);
+          (cfg.axis_enable[n] && !axis_enable_q[n]) || (parked_q && !pm.parked) ||
+          (angle.valid[n] && !angle_valid_q[n]);
       init_set[n] = restart_set[n] || law_to_pi[n];
     end
   end
@@ -457,12 +490,14 @@ module sid_sched
       init_request <= '1;
       restart_request <= '1;
       axis_enable_q <= '0;
+      angle_valid_q <= '0;
       parked_q <= 1'b0;
       for (int n = 0; n < NUM_AXES; n++) begin
         law_prev[n] <= LAW_PI;
       end
     end else begin
       axis_enable_q <= cfg.axis_enable;
+      angle_valid_q <= angle.valid;
       parked_q <= pm.parked;
       for (int n = 0; n < NUM_AXES; n++) begin
         law_prev[n] <= mode[n].law;
@@ -504,6 +539,8 @@ module sid_sched
       job.coef_bank <= 1'b0;
       job.chunk <= '0;
       job.prep_active <= 1'b0;
+      job.observe <= 1'b0;
+      job.reseed <= 1'b0;
     end else begin
       issue_q <= issue_now;
       if (issue_now) begin
@@ -517,6 +554,8 @@ module sid_sched
         job.coef_bank <= pick_control ? coef_bank_q[issue_axis] : !coef_bank_q[issue_axis];
         job.chunk <= pick_control ? '0 : prep_count[issue_axis][PREP_CHUNK_W-1:0];
         job.prep_active <= !pick_control && !coef_valid_q[issue_axis];
+        job.observe <= pick_control && cfg.sensorless[issue_axis];
+        job.reseed <= pick_control && obs_reseed[issue_axis];
       end
     end
   end
@@ -533,6 +572,9 @@ module sid_sched
       job.omega <= angle.omega[issue_axis];
       job.id_ref <= sid_q15_t'(cfg.ref_dq[issue_axis][Q15_W-1:0]);
       job.iq_ref <= sid_q15_t'(cfg.ref_dq[issue_axis][2*Q15_W-1:Q15_W]);
+      job.omega_obs <= angle.omega_obs[issue_axis];
+      job.age <= obs_age[issue_axis];
+      job.ontime_obs <= obs_ontime[issue_axis];
     end
   end
 
@@ -626,7 +668,7 @@ module sid_sched
   always_comb begin
     for (int n = 0; n < NUM_AXES; n++) begin
       miss_run_next[n] = saturating_inc(miss_run[n]);
-      missed_now[n] = (skip[n] || refill[n]) && (ctrl[n].missed_limit != '0) &&
+      missed_now[n] = (check_skip[n] || refill[n]) && (ctrl[n].missed_limit != '0) &&
           (miss_run_next[n] == COUNT_W'(ctrl[n].missed_limit)) && (miss_run[n] != COUNT_MAX);
     end
   end
@@ -641,12 +683,12 @@ module sid_sched
       end
     end else begin
       overrun_q <= overrun_now;
-      skipped_q <= skip;
+      skipped_q <= check_skip;
       missed_q  <= missed_now;
       for (int n = 0; n < NUM_AXES; n++) begin
         if (slot_clear[n] || issue_control[n]) begin
           miss_run[n] <= '0;
-        end else if (skip[n] || refill[n]) begin
+        end else if (check_skip[n] || refill[n]) begin
           miss_run[n] <= miss_run_next[n];
         end
       end
@@ -666,6 +708,7 @@ module sid_sched
         refill_count[n] <= '0;
         late_count[n] <= '0;
         skip_count[n] <= '0;
+        gate_skip_count[n] <= '0;
         apply_job_count[n] <= '0;
         apply_free_count[n] <= '0;
       end
@@ -676,6 +719,7 @@ module sid_sched
           refill_count[n] <= '0;
           late_count[n] <= '0;
           skip_count[n] <= '0;
+          gate_skip_count[n] <= '0;
           apply_job_count[n] <= '0;
           apply_free_count[n] <= '0;
         end else begin
@@ -688,8 +732,11 @@ module sid_sched
           if (late_slot[n] || late_run[n]) begin
             late_count[n] <= saturating_inc(late_count[n]);
           end
-          if (skip[n]) begin
+          if (check_skip[n]) begin
             skip_count[n] <= saturating_inc(skip_count[n]);
+          end
+          if (gate_skip[n]) begin
+            gate_skip_count[n] <= saturating_inc(gate_skip_count[n]);
           end
           if (apply_now[n] && apply_free_cond[n]) begin
             apply_free_count[n] <= saturating_inc(apply_free_count[n]);
@@ -722,6 +769,7 @@ module sid_sched
       cfg.sched_status[n][ST_STATE][7] = coef_bank_q[n];
       cfg.sched_status[n][ST_STATE][8+:PREP_COUNT_W] = prep_count[n];
       cfg.sched_status[n][ST_STATE][13] = coef_valid_q[n];
+      cfg.sched_status[n][ST_GATE_SKIPS][COUNT_W-1:0] = gate_skip_count[n];
     end
   end
 

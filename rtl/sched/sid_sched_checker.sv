@@ -16,6 +16,9 @@ module sid_sched_checker
     input sid_trig_t job_cos_park,
     input sid_trig_t job_sin_out,
     input sid_trig_t job_cos_out,
+    input logic job_observe,
+    input logic job_reseed,
+    input sid_period_t job_ontime_obs[NUM_LEGS],
     input logic job_busy,
     input logic en_dp,
     input logic park_stop,
@@ -25,6 +28,10 @@ module sid_sched_checker
     input logic [NUM_AXES-1:0] issue_control,
     input logic [NUM_AXES-1:0] skip,
     input logic [NUM_AXES-1:0] refill,
+    input logic [NUM_AXES-1:0] evt_skipped,
+    input logic [15:0] miss_run[NUM_AXES],
+    input logic [NUM_AXES-1:0] sensorless,
+    input sid_period_t ontime_obs[NUM_AXES][NUM_LEGS],
     input logic [NUM_AXES-1:0] apply,
     input logic [NUM_AXES-1:0] commit_pending,
     input logic host_reset,
@@ -271,6 +278,49 @@ module sid_sched_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_issue |-> !$isunknown(job_kind))
   else $error("job kind unknown at issue");
 
+  // run of missed events after a gate skip of an enabled axis
+  logic [NUM_AXES-1:0] gate_skip_q;
+  logic [15:0] miss_run_q[NUM_AXES];
+
+  always_ff @(posedge clk_i) begin
+    for (int n = 0; n < NUM_AXES; n++) begin
+      gate_skip_q[n] <= skip[n] && !angle_valid[n] && axis_enable[n] && !parked;
+      miss_run_q[n]  <= miss_run[n];
+    end
+  end
+
+  // observer fields: only control jobs of a sensorless axis observe, and the on-times are those
+  // taken with the latest samples of the axis
+  sid_period_t ontime_taken[NUM_AXES][NUM_LEGS];
+  sid_period_t ontime_expected[NUM_LEGS];
+  logic sensorless_expected;
+
+  always_ff @(posedge clk_i) begin
+    for (int n = 0; n < NUM_AXES; n++) begin
+      if (sample_valid[n]) begin
+        ontime_taken[n] <= ontime_obs[n];
+      end
+      if (issue_control[n]) begin
+        ontime_expected <= ontime_taken[n];
+        sensorless_expected <= sensorless[n];
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_issue && (job_kind == JOB_PREPARE) |-> !job_observe && !job_reseed)
+  else $error("preparation chunk carries observe or reseed");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_issue && (job_kind == JOB_CONTROL) |-> job_observe == sensorless_expected)
+  else $error("observe differs from the axis's sensorless bit");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_issue && (job_kind == JOB_CONTROL) && job_observe |->
+      (job_ontime_obs[0] == ontime_expected[0]) && (job_ontime_obs[1] == ontime_expected[1]) &&
+      (job_ontime_obs[2] == ontime_expected[2]))
+  else $error("observer on-times are not those taken with the samples");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       job_issue && (job_kind == JOB_CONTROL) && job_hold |-> !job_init)
   else $error("job with hold carries init");
@@ -334,6 +384,16 @@ module sid_sched_checker
 
     assert property (@(posedge clk_i) disable iff (!rst_ni) !angle_valid[n] |-> !ready[n])
     else $error("axis %0d slot ready without a valid angle", n);
+
+    // a gate skip neither pulses evt_skipped nor moves the run of missed events
+    assert property (@(posedge clk_i) disable iff (!rst_ni) skip[n] |=> evt_skipped[n] == $past(
+        angle_valid[n]
+    ))
+    else $error("axis %0d evt_skipped differs from the kind of its skip", n);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        gate_skip_q[n] |-> miss_run[n] == miss_run_q[n])
+    else $error("axis %0d gate skip moved the run of missed events", n);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         issue_control[n] && !reserve_valid |-> passed_over[n] == '0)

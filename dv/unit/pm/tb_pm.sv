@@ -66,6 +66,7 @@ module tb_pm;
   logic [CH_PER_AXIS-1:0] tb_ch_enable[NUM_AXES];
   logic [NUM_RES-1:0] tb_res_on;
   logic tb_res_busy;
+  logic [NUM_AXES-1:0] tb_sensorless;
 
   always @(negedge clk) begin
     rst_n = tb_rst_n;
@@ -81,6 +82,7 @@ module tb_pm;
     cfg.ch_enable = tb_ch_enable;
     cfg.res_on = tb_res_on;
     pm.res_busy = tb_res_busy;
+    cfg.sensorless = tb_sensorless;
   end
 
   // gated clock edges
@@ -213,7 +215,9 @@ module tb_pm;
       for (int n = 0; n < NUM_AXES; n++) begin
         m_en_filter_q[n] = m_en_axis_q[n] || (cfg.lend[n] && (cfg.ch_enable[n] != '0));
       end
-      m_en_res_q = (cfg.res_on != '0) || pm.res_busy;
+      // a sensorless axis that is enabled keeps the resolver domain on, except while parked
+      m_en_res_q = (cfg.res_on != '0) || pm.res_busy ||
+          (((cfg.sensorless & cfg.axis_enable) != '0) && m_state != M_PARKED && m_state != M_WAKE);
       m_en_cap_q = pm.cap_busy && !(m_state == M_PARKED || m_state == M_WAKE);
     end
     m_isolate_q = !rst_n || !(pm.dp_request || pm.dp_busy);
@@ -265,8 +269,9 @@ module tb_pm;
     tb_cap_busy = 1'b0;
     tb_lend = '0;
     for (int n = 0; n < NUM_AXES; n++) tb_ch_enable[n] = '0;
-    tb_res_on   = '0;
+    tb_res_on = '0;
     tb_res_busy = 1'b0;
+    tb_sensorless = '0;
   endtask
 
   task automatic core_reset(input int length);
@@ -488,6 +493,65 @@ module tb_pm;
     wait_cycles(3);
   endtask
 
+  // The resolver domain runs while an enabled axis is sensorless and the block is not parked; the
+  // enable follows the condition one cycle late.
+  task automatic test_sensorless();
+    sid_word_t count_before;
+    idle_inputs();
+    wait_cycles(4);
+    tb_axis_enable = 4'b0001;
+    tb_sensorless  = 4'b0010;
+    wait_cycles(3);
+    if (pm.en_res) fail("sensorless: resolver domain enabled for a disabled sensorless axis");
+    tb_sensorless = 4'b0001;
+    wait_cycles(3);
+    if (!pm.en_res) fail("sensorless: resolver domain not enabled for a sensorless axis");
+    count_before = cfg.pm_count[PM_COUNT_RES];
+    wait_cycles(25);
+    if (cfg.pm_count[PM_COUNT_RES] - count_before != 25) fail("sensorless: PM_COUNT RES");
+
+    // park stops the domain with the motor axes, and it restarts once parked falls
+    tb_park = 1'b1;
+    while (!pm.parked) begin
+      if (!pm.en_res) fail("sensorless: resolver domain stopped before park");
+      wait_cycles(1);
+    end
+    if (!pm.en_res) fail("sensorless: resolver enable fell with parked");
+    wait_cycles(1);
+    if (pm.en_res) fail("sensorless: resolver domain enabled while parked");
+
+    // a unit that still clears its slots keeps the domain on in park
+    tb_res_busy = 1'b1;
+    wait_cycles(2);
+    if (!pm.en_res) fail("sensorless: resolver domain stopped while busy in park");
+    tb_res_busy = 1'b0;
+    wait_cycles(2);
+    if (pm.en_res) fail("sensorless: resolver domain on in park");
+    tb_park = 1'b0;
+    while (pm.parked) begin
+      if (pm.en_res) fail("sensorless: resolver domain on before parked fell");
+      wait_cycles(1);
+    end
+    if (pm.en_res) fail("sensorless: resolver enable rose with the fall of parked");
+    wait_cycles(1);
+    if (!pm.en_res) fail("sensorless: resolver domain not back after park");
+
+    // disabling the axis or clearing SENSORLESS stops the domain
+    tb_axis_enable = 4'b0000;
+    wait_cycles(2);
+    if (pm.en_res) fail("sensorless: resolver domain on for a disabled axis");
+    tb_axis_enable = 4'b1001;
+    tb_sensorless  = 4'b1000;
+    wait_cycles(2);
+    if (!pm.en_res) fail("sensorless: resolver domain off for axis 3");
+    tb_sensorless = 4'b0000;
+    wait_cycles(2);
+    if (pm.en_res) fail("sensorless: resolver domain on without a sensorless axis");
+    check_gated_edges("sensorless");
+    idle_inputs();
+    wait_cycles(3);
+  endtask
+
   // exact counts of directed enable windows, independent of the model
   task automatic test_counters();
     sid_word_t counts_before[PM_COUNT_WORDS];
@@ -549,6 +613,7 @@ module tb_pm;
       if ($urandom_range(30) == 0) tb_ch_enable[$urandom_range(NUM_AXES-1)] = 4'($urandom);
       if ($urandom_range(45) == 0) tb_res_on = NUM_RES'($urandom) & NUM_RES'($urandom);
       tb_res_busy = ($urandom_range(7) == 0) ? !tb_res_busy : tb_res_busy;
+      if ($urandom_range(35) == 0) tb_sensorless = 4'($urandom);
       if ($urandom_range(60) == 0) tb_park = !tb_park;
       if ($urandom_range(2000) == 0) tb_presetn = 1'b0;
       else tb_presetn = 1'b1;
@@ -603,6 +668,7 @@ module tb_pm;
     test_park();
     test_reset_in_park();
     test_lend_park();
+    test_sensorless();
     test_counters();
     test_random(20000);
 

@@ -25,6 +25,7 @@ module tb_pwm;
   sid_trip_if trip ();
   sid_gate_if gate ();
   sid_pm_if pm ();
+  sid_angle_if angle ();
 
   logic [NUM_AXES-1:0] clk_axis;
 
@@ -49,7 +50,8 @@ module tb_pwm;
         .sw(sw),
         .trip(trip),
         .gate(gate),
-        .pm(pm)
+        .pm(pm),
+        .angle(angle)
     );
   end
 
@@ -113,6 +115,8 @@ module tb_pwm;
     longint due;
     int kind;
     bit apply;
+    int obs[3];
+    bit obs_known;
   } pending_t;
 
   // carrier and gate enable, clk_i
@@ -163,6 +167,17 @@ module tb_pwm;
   bit [2:0] m_state[NUM_AXES];
   int m_acc[NUM_AXES][3];
   int m_ontime[NUM_AXES][3];
+
+  // observer on-times: counts since the last carrier point, the counts of the event about to be
+  // given, and the counts shown; counts that a stopped axis clock never wrote are unknown
+  int m_obs_acc[NUM_AXES][3];
+  int m_obs_pending[NUM_AXES][3];
+  bit m_obs_pending_known[NUM_AXES];
+  int m_ontime_obs[NUM_AXES][3];
+  bit m_ontime_obs_known[NUM_AXES];
+  int cov_obs_checks;
+  int cov_obs_unknown;
+  int cov_angle_drop;
 
   // expected outputs in the current cycle
   bit e_sample[NUM_AXES];
@@ -307,10 +322,15 @@ module tb_pwm;
       m_dead_low_next[n][k] = 0;
       m_acc[n][k] = 0;
       m_ontime[n][k] = 0;
+      m_obs_acc[n][k] = 0;
+      m_obs_pending[n][k] = 0;
+      m_ontime_obs[n][k] = 0;
       m_guard[n][k] = 0;
       m_holding[n][k] = 0;
       m_on_run[n][k] = 0;
     end
+    m_obs_pending_known[n] = 1;
+    m_ontime_obs_known[n] = 1;
     e_job_apply[n] = 0;
     e_sample[n] = 0;
     e_job[n] = 0;
@@ -362,6 +382,12 @@ module tb_pwm;
     bit set_dropped;
     sid_law_e next_law;
     sid_prm_mode_t shadow_mode;
+    bit fire_from_due;
+    int fire_obs[3];
+    bit fire_obs_known;
+    int fire_count;
+    bit pushed;
+    int closed[3];
 
     mode = prm_mode(n);
     enable = cfg.axis_enable[n];
@@ -374,13 +400,15 @@ module tb_pwm;
     dead_high = int'(cfg.cfg[n][W_DEAD][7:0]);
     dead_low = int'(cfg.cfg[n][W_DEAD][15:8]);
 
-    // a job event without new compares leaves the gates running; a loss of lock stops them
+    // a job event without new compares leaves the gates running; a loss of lock stops them, and
+    // so does an angle that is not valid
     skipped = job && m_outstanding[n] && !ready;
     if (skipped && m_running[n]) cov_skipped++;
     lost = cfg.evt_lock_lost[n];
     if (lost && m_running[n]) cov_lost++;
     if (lost) m_lock_losses[n]++;
-    clear = !enable || pm.parked || !en || trip.released[n] || lost;
+    if (!angle.valid[n] && m_running[n]) cov_angle_drop++;
+    clear = !enable || pm.parked || !en || trip.released[n] || lost || !angle.valid[n];
 
     // next carrier position
     zero_next = 0;
@@ -444,13 +472,22 @@ module tb_pwm;
     fire = point && delay == 0;
     fire_kind = kind;
     fire_apply = events.apply_next[n];
+    fire_from_due = 0;
+    fire_obs_known = 1;
+    fire_count = 0;
     for (int i = 0; i < m_due[n].size(); i++) begin
       if (m_due[n][i].due == m_now + 1) begin
         fire_kind = m_due[n][i].kind;
         fire_apply = m_due[n][i].apply;
         fire = 1;
+        fire_from_due = 1;
+        fire_obs = m_due[n][i].obs;
+        fire_obs_known = m_due[n][i].obs_known;
+        fire_count++;
       end
     end
+    // two delays that run out together (after a change of the delay) give one event
+    if (fire_count > 1) fire_obs_known = 0;
     // a restart drops the pending events and its own cycle is no carrier point
     if (cfg.restart) begin
       point = 0;
@@ -469,12 +506,15 @@ module tb_pwm;
       end
       if (fire && fire_apply) cov_early_marked++;
     end
+    pushed = 0;
     if (point && delay != 0 && active < SLOTS) begin
       pending_t p;
       p.due   = m_now + 1 + delay;
       p.kind  = kind;
       p.apply = events.apply_next[n];
+      p.obs_known = 0;
       m_due[n].push_back(p);
+      pushed = 1;
     end
 
     tick = !cfg.restart && m_timer[n] + 1 >= timer_period;
@@ -620,6 +660,23 @@ module tb_pwm;
         end else if (state && m_acc[n][k] != 65535) begin
           m_acc[n][k]++;
         end
+
+        // observer counts close in the cycle before each carrier point
+        closed[k] = (state && m_obs_acc[n][k] != 65535) ? m_obs_acc[n][k] + 1 : m_obs_acc[n][k];
+        m_obs_acc[n][k] = point ? 0 : closed[k];
+      end
+
+      if (sample_now) begin
+        m_ontime_obs[n] = m_obs_pending[n];
+        m_ontime_obs_known[n] = m_obs_pending_known[n];
+      end
+      if (pushed) begin
+        m_due[n][$].obs = closed;
+        m_due[n][$].obs_known = 1;
+      end
+      if (fire) begin
+        m_obs_pending[n] = fire_from_due ? fire_obs : closed;
+        m_obs_pending_known[n] = fire_from_due ? fire_obs_known : 1;
       end
       m_request[n] = request_next;
       m_leave[n] = transfer && m_hyst[n] && !m_shadow_hyst[n] && !m_changeover[n];
@@ -771,6 +828,17 @@ module tb_pwm;
             end
           end
         end
+        if (pm.en_axis[n] && m_ontime_obs_known[n]) begin
+          cov_obs_checks++;
+          for (int k = 0; k < 3; k++) begin
+            if (sw.ontime_obs[n][k] !== m_ontime_obs[n][k][15:0]) begin
+              mismatch(n, $sformatf("ontime_obs[%0d]", k), sw.ontime_obs[n][k],
+                       m_ontime_obs[n][k]);
+            end
+          end
+        end else begin
+          cov_obs_unknown++;
+        end
       end
     end
   end
@@ -847,6 +915,127 @@ module tb_pwm;
         if (running) running_cycles++;
         if (running && cfg.pwm_status[n][4][15:0] != last_transfers[n]) loads++;
         last_transfers[n] = cfg.pwm_status[n][4][15:0];
+      end
+    end
+  end
+
+  // The gate enable falls with angle.valid: no request in a cycle after one with the angle not
+  // valid, and the running flag rises again only at compares ready after the last such cycle.
+  bit [NUM_AXES-1:0] angle_fresh;
+  bit [NUM_AXES-1:0] angle_low_before;
+  bit [NUM_AXES-1:0] running_before;
+  int angle_returns;
+
+  always @(negedge clk) begin
+    for (int n = 0; n < NUM_AXES; n++) begin
+      bit running;
+      running = cfg.pwm_status[n][0][17];
+      if (!rst_n) begin
+        angle_fresh[n] = 0;
+        angle_low_before[n] = 0;
+      end else begin
+        if (angle_low_before[n] && (gate.request[n] != '0 || running)) begin
+          mismatch(n, "requests or running flag after a cycle without a valid angle",
+                   gate.request[n], 0);
+        end
+        if (running && !running_before[n] && !angle_fresh[n]) begin
+          mismatch(n, "running flag set by compares from before the angle returned", 1, 0);
+        end
+        if (running && !running_before[n]) angle_returns++;
+        if (!angle.valid[n]) angle_fresh[n] = 0;
+        else if (events.compares_ready[n]) angle_fresh[n] = 1;
+        angle_low_before[n] = !angle.valid[n];
+      end
+      running_before[n] = running;
+    end
+  end
+
+  // Observer on-times counted here from the carrier and the compares in use, for runs with a
+  // fixed reference where the switching state is the carrier against the compare: the counts of
+  // the interval that ends at the carrier point of each sample event show in the cycle after it.
+  bit obs_watch;
+  int obs_watch_checks;
+  int obs_round;
+  int obs_round_checks[15];
+  int obs_acc[NUM_AXES][3];
+  longint obs_history[NUM_AXES][longint];
+  longint obs_since[NUM_AXES];
+  int obs_use_before[NUM_AXES][3];
+  int obs_period_before[NUM_AXES];
+  bit obs_event_before[NUM_AXES];
+  longint obs_event_cycle[NUM_AXES];
+
+  always @(negedge clk) begin
+    for (int n = 0; n < NUM_AXES; n++) begin
+      sid_prm_mode_t mode;
+      int count;
+      int period;
+      bit rising;
+      bit point;
+      int use_now[3];
+      int delay;
+      mode = prm_mode(n);
+      count = int'(cfg.pwm_status[n][0][15:0]);
+      rising = cfg.pwm_status[n][0][16];
+      period = int'(cfg.pwm_status[n][1][15:0]);
+      use_now[0] = int'(cfg.pwm_status[n][2][15:0]);
+      use_now[1] = int'(cfg.pwm_status[n][2][31:16]);
+      use_now[2] = int'(cfg.pwm_status[n][3][15:0]);
+      delay = int'(cfg.cfg[n][W_EVENT][15:0]);
+
+      // the counts shown one cycle after an event belong to its carrier point
+      if (obs_watch && obs_event_before[n] &&
+          obs_history[n].exists(obs_event_cycle[n] - delay)) begin
+        longint packed_counts;
+        packed_counts = obs_history[n][obs_event_cycle[n] - delay];
+        obs_watch_checks++;
+        obs_round_checks[obs_round]++;
+        for (int k = 0; k < 3; k++) begin
+          int want;
+          want = int'((packed_counts >> (k * 16)) & 65535);
+          checks++;
+          if (int'(sw.ontime_obs[n][k]) != want) begin
+            mismatch(n, $sformatf("ontime_obs[%0d] against the count of the testbench", k),
+                     sw.ontime_obs[n][k], want);
+          end
+        end
+      end
+      obs_event_before[n] = events.sample_event[n];
+      obs_event_cycle[n] = cycle;
+
+      if (!obs_watch || !rst_n || !pm.en_axis[n]) begin
+        obs_since[n] = -1;
+        obs_history[n].delete();
+        continue;
+      end
+      // an interval in which the compares or P changed, or hysteresis ran, is not counted
+      if (period != obs_period_before[n] || cfg.pwm_status[n][0][21] ||
+          use_now[0] != obs_use_before[n][0] || use_now[1] != obs_use_before[n][1] ||
+          use_now[2] != obs_use_before[n][2]) begin
+        obs_since[n] = -1;
+      end
+      obs_period_before[n] = period;
+      obs_use_before[n] = use_now;
+      unique case (mode.sample_mode)
+        SMP_ZERO: point = rising && count == 0;
+        SMP_PERIOD: point = !rising && count == period;
+        SMP_BOTH: point = (rising && count == 0) || (!rising && count == period);
+        default: begin
+          point = (rising && count == 0) || (!rising && count == period) ||
+              (count == period / 2);
+        end
+      endcase
+      if (point) begin
+        // only an interval watched from its first cycle is kept
+        if (obs_since[n] >= 0) begin
+          obs_history[n][cycle] = longint'(obs_acc[n][0]) | (longint'(obs_acc[n][1]) << 16) |
+              (longint'(obs_acc[n][2]) << 32);
+        end
+        obs_since[n] = cycle;
+        for (int k = 0; k < 3; k++) obs_acc[n][k] = 0;
+      end
+      for (int k = 0; k < 3; k++) begin
+        obs_acc[n][k] += int'(high_state(count, rising, period, use_now[k]));
       end
     end
   end
@@ -1020,6 +1209,8 @@ module tb_pwm;
   bit fixed_ref;
   int fixed_alpha;
   int fixed_jitter;
+  int angle_rate;
+  longint angle_back[NUM_AXES];
 
   // law changes as the scheduler makes them: a commit makes apply_next high after its
   // preparation, and the set is applied with the job of an event that carries job_apply
@@ -1072,6 +1263,15 @@ module tb_pwm;
       events.apply_next <= '0;
     end else begin
       for (int n = 0; n < NUM_AXES; n++) begin
+        // the angle of an axis is lost for a while, as a sensorless axis loses it
+        if (angle_back[n] >= 0 && cycle >= angle_back[n]) begin
+          angle.valid[n] <= 1'b1;
+          angle_back[n] = -1;
+        end else if (bfm_enable && angle_rate > 0 && angle_back[n] < 0 &&
+                     $urandom_range(angle_rate - 1) == 0) begin
+          angle.valid[n] <= 1'b0;
+          angle_back[n] = cycle + random_range(1, 3 * m_period[n]);
+        end
         if (force_vref[n]) begin
           vref_due[n]   = cycle;
           force_vref[n] = 0;
@@ -1438,7 +1638,18 @@ module tb_pwm;
     trip.override = '0;
     vref.valid = '0;
     sw.valid = '0;
+    angle.valid = '1;
+    angle_rate = 0;
+    angle_returns = 0;
+    obs_watch = 0;
+    obs_watch_checks = 0;
+    obs_round = 0;
+    foreach (obs_round_checks[i]) obs_round_checks[i] = 0;
+    cov_obs_checks = 0;
+    cov_obs_unknown = 0;
+    cov_angle_drop = 0;
     for (int n = 0; n < NUM_AXES; n++) begin
+      angle_back[n] = -1;
       cfg.cfg[n] = '0;
       cfg.prm[n] = '0;
       cfg.prm_shadow[n] = '0;
@@ -1742,6 +1953,67 @@ module tb_pwm;
     run_random(4000);
     pulse_check = 1;
 
+    // observer on-times in every sample mode, with event delays of zero, shorter than the sample
+    // interval and longer than two intervals, against the count of the testbench
+    $display("cycle %0d: observer on-times", cycle);
+    fixed_ref = 1;
+    fixed_jitter = 0;
+    obs_watch = 1;
+    for (int sample = 0; sample < 5; sample++) begin
+      int interval;
+      sid_sample_mode_e sample_mode;
+      sample_mode = sid_sample_mode_e'(sample % 4);
+      interval = (sample_mode == SMP_BOTH) ? 300 : (sample_mode == SMP_QUAD) ? 150 : 600;
+      for (int i = 0; i < 3; i++) begin
+        int delay;
+        delay = (i == 0) ? 0 : (i == 1) ? 13 : 2 * interval + 77;
+        fixed_alpha = alpha_for_compare(40 + 30 * i + 10 * sample, 300);
+        obs_round = 3 * sample + i;
+        // the last round runs in asynchronous mode, where sample events keep to the carrier
+        all_axes(300, 6, 9, 10, delay, sample_mode, LOAD_BOTH, sample == 4);
+        run_random(4000 + delay);
+      end
+    end
+    obs_watch = 0;
+    fixed_ref = 0;
+    foreach (obs_round_checks[i]) begin
+      if (obs_round_checks[i] < 12) begin
+        mismatch(0, $sformatf("observer on-time events counted in round %0d", i),
+                 obs_round_checks[i], 12);
+      end
+    end
+
+    // the gate enable falls with the angle and returns with the first compares computed since
+    $display("cycle %0d: gate enable on the angle", cycle);
+    all_axes(400, 8, 8, 10, 0, SMP_BOTH, LOAD_BOTH, 0);
+    run_random(3000);
+    for (int i = 0; i < 6; i++) begin
+      while (!cfg.pwm_status[0][0][17]) step(1);
+      step(random_range(0, 400));
+      angle.valid[0] = 1'b0;
+      step(1);
+      angle.valid[0] = 1'b1;
+      checks++;
+      if (gate.request[0] != '0 || cfg.pwm_status[0][0][17]) begin
+        mismatch(0, "gates after a one-cycle loss of the angle", gate.request[0], 0);
+      end
+      step(random_range(800, 2000));
+      checks++;
+      if (!cfg.pwm_status[0][0][17]) mismatch(0, "running after the angle returned", 0, 1);
+    end
+    angle_rate = 1500;
+    run_random(20000);
+    all_axes(400, 8, 8, 10, 0, SMP_QUAD, LOAD_IMMEDIATE, 0);
+    run_random(20000);
+    pulse_check = 0;
+    hyst_law = 1;
+    run_random(10000);
+    hyst_law = 0;
+    run_random(2000);
+    pulse_check = 1;
+    angle_rate = 0;
+    run_random(3000);
+
     // reset in mid-period
     $display("cycle %0d: reset in mid-period", cycle);
     step(137);
@@ -1775,13 +2047,19 @@ module tb_pwm;
              cov_early_marked);
     $display("%0d changeover intervals judged, %0d pulses checked at law changes",
              cov_changeover_ontime, law_pulses);
+    $display("observer on-times: %0d cycles checked against the model (%0d unknown)",
+             cov_obs_checks, cov_obs_unknown);
+    $display("observer on-times: %0d events checked against the count", obs_watch_checks);
+    $display("angle lost in %0d running cycles, %0d starts of the running flag", cov_angle_drop,
+             angle_returns);
     if (cov_zero == 0 || cov_full == 0 || cov_suppress_high == 0 || cov_suppress_low == 0 ||
         cov_comp_pos == 0 || cov_comp_neg == 0 || cov_comp_none == 0 || cov_deferred == 0 ||
         cov_flip == 0 || cov_lost == 0 || cov_lost_transfer == 0 || cov_skipped == 0 ||
         cov_period_wait == 0 || cov_hold == 0 || cov_release == 0 || near_min_pulses < 100 ||
         cov_changeover < 20 || cov_guard == 0 || cov_late_take == 0 || cov_resume == 0 ||
         cov_drop_end == 0 || cov_early_marked == 0 ||
-        cov_changeover_ontime < 10 || law_pulses < 100) begin
+        cov_changeover_ontime < 10 || law_pulses < 100 || obs_watch_checks < 500 ||
+        cov_angle_drop < 20) begin
       errors++;
       $display("a case of the test plan was not reached");
     end

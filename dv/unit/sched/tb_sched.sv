@@ -10,6 +10,9 @@ module tb_sched;
   localparam int ST_LATENCY = ST_SCHED_FIRST + 3;
   localparam int ST_APPLY = ST_SCHED_FIRST + 4;
   localparam int ST_STATE = ST_SCHED_FIRST + 5;
+  localparam int ST_GATE_SKIPS = ST_SCHED_FIRST + 6;
+  localparam int EVENT_WORD = CFG_PWM_FIRST + 1;
+  localparam int AGE_MAX = 65535;
 
   logic clk;
   logic rst_n;
@@ -22,6 +25,7 @@ module tb_sched;
   sid_event_if events ();
   sid_sample_if sample ();
   sid_angle_if angle ();
+  sid_switch_if sw ();
   sid_job_if job ();
   sid_vref_if vref ();
   sid_trip_if trip ();
@@ -35,6 +39,7 @@ module tb_sched;
       .events(events),
       .sample(sample),
       .angle(angle),
+      .sw(sw),
       .job(job),
       .vref(vref),
       .trip(trip),
@@ -57,6 +62,10 @@ module tb_sched;
   sid_word_t tb_ref[NUM_AXES];
   sid_omega_t tb_omega[NUM_AXES];
   logic [NUM_AXES-1:0] tb_angle_valid;
+  logic [NUM_AXES-1:0] tb_sensorless;
+  sid_omega_t tb_omega_obs[NUM_AXES];
+  int tb_event_delay[NUM_AXES];
+  logic [NUM_AXES-1:0] sample_event_prev;
   longint invalid_from[NUM_AXES];
   longint invalid_to[NUM_AXES];
   logic invalid_cycling;
@@ -80,7 +89,8 @@ module tb_sched;
     STIM_PAIR,
     STIM_READY,
     STIM_VREF,
-    STIM_RELEASE
+    STIM_RELEASE,
+    STIM_SAMPLE_EVENT
   } stim_kind_e;
 
   typedef struct {
@@ -203,8 +213,10 @@ module tb_sched;
 
   always @(negedge clk) begin
     logic pair_sent;
+    sid_prm_mode_t event_mode;
     logic [EVENT_TAG_W-1:0] tag_latest[NUM_AXES];
     events.job_event = '0;
+    events.sample_event = '0;
     events.job_apply = '0;
     sample.valid = '0;
     angle.res_valid = 1'b0;
@@ -229,7 +241,10 @@ module tb_sched;
       if (take) begin
         case (item.kind)
           STIM_EVENT: begin
+            // in asynchronous mode the job event is the timer, apart from the sample events
             events.job_event[item.axis] = 1'b1;
+            event_mode = sid_prm_mode_t'(cfg.prm[item.axis][PRM_MODE]);
+            if (!event_mode.async_enable) events.sample_event[item.axis] = 1'b1;
             events.job_apply[item.axis] = apply_prev[item.axis] &&
                 ($urandom_range(99) >= unmarked_percent);
             events.deadline[item.axis] = sid_time_t'(item.deadline);
@@ -255,6 +270,7 @@ module tb_sched;
           STIM_READY: events.compares_ready[item.axis] = 1'b1;
           STIM_VREF: vref.valid[item.axis] = 1'b1;
           STIM_RELEASE: trip.released[item.axis] = 1'b1;
+          STIM_SAMPLE_EVENT: events.sample_event[item.axis] = 1'b1;
           default: ;
         endcase
         stim_q.delete(i);
@@ -264,7 +280,15 @@ module tb_sched;
     end
 
     cfg.axis_enable = tb_axis_enable;
+    cfg.sensorless  = tb_sensorless;
     for (int n = 0; n < NUM_AXES; n++) begin
+      // the modulator shows new on-times in the cycle after each sample event
+      if (sample_event_prev[n]) begin
+        for (int k = 0; k < NUM_LEGS; k++) sw.ontime_obs[n][k] = sid_period_t'($urandom);
+      end
+      sample_event_prev[n] = events.sample_event[n];
+      cfg.cfg[n][EVENT_WORD] = sid_word_t'(tb_event_delay[n]);
+      angle.omega_obs[n] = tb_omega_obs[n];
       cfg.cfg[n][CTRL_WORD] = tb_ctrl[n];
       cfg.ch_enable[n] = 4'hF;
       cfg.ref_dq[n] = tb_ref[n];
@@ -400,6 +424,25 @@ module tb_sched;
   int e_reprep[NUM_AXES];
   int e_stale[NUM_AXES];
 
+  // observer fields: the window centre of the latest sample event and of the samples, the
+  // on-times taken with the samples, and the reseed flag
+  logic m_angle_prev[NUM_AXES];
+  logic m_reseed[NUM_AXES];
+  logic prev_reseed[NUM_AXES];
+  longint m_centre[NUM_AXES];
+  longint m_sample_centre[NUM_AXES];
+  longint prev_sample_centre[NUM_AXES];
+  sid_period_t m_ontime[NUM_AXES][NUM_LEGS];
+  sid_period_t prev_ontime[NUM_AXES][NUM_LEGS];
+  logic m_ontime_known[NUM_AXES];
+  logic prev_ontime_known[NUM_AXES];
+  logic prev_sensorless[NUM_AXES];
+  sid_omega_t prev_omega_obs[NUM_AXES];
+  int e_gate_skip[NUM_AXES];
+  int cov_reseed;
+  int cov_observe;
+  int cov_age_saturated;
+
   // jobs of each axis waiting for their write points, oldest first
   typedef enum int {
     POINT_COMPARES,
@@ -465,6 +508,10 @@ module tb_sched;
     int chunk;
     logic prep_active;
     sid_law_e law;
+    logic observe;
+    logic reseed;
+    int age;
+    sid_period_t ontime[NUM_LEGS];
   } issued_t;
 
   issued_t issued_q[$];
@@ -519,6 +566,13 @@ module tb_sched;
       m_event_tag[n] = '0;
       m_tag_next[n] = '0;
       m_hyst[n] = 1'b0;
+      m_angle_prev[n] = 1'b0;
+      m_reseed[n] = 1'b0;
+      prev_reseed[n] = 1'b0;
+      m_centre[n] = -1_000_000_000;
+      m_sample_centre[n] = -1_000_000_000;
+      prev_sample_centre[n] = -1_000_000_000;
+      e_gate_skip[n] = 0;
       track_q[n].delete();
       e_reprep[n] = 0;
       e_stale[n] = 0;
@@ -628,6 +682,42 @@ module tb_sched;
       if (job.omega !== prev_omega[a]) begin
         fail($sformatf("axis %0d speed differs", a));
       end
+      begin
+        longint age;
+        age = cycle - prev_sample_centre[a];
+        if (age > AGE_MAX) age = AGE_MAX;
+        if (age == AGE_MAX) cov_age_saturated++;
+        if (job.observe !== prev_sensorless[a] || job.reseed !== prev_reseed[a]) begin
+          fail($sformatf(
+               "axis %0d observe %0b reseed %0b, expected %0b and %0b",
+               a,
+               job.observe,
+               job.reseed,
+               prev_sensorless[a],
+               prev_reseed[a]
+               ));
+        end
+        if (job.omega_obs !== prev_omega_obs[a]) fail($sformatf("axis %0d omega_obs differs", a));
+        if (int'(job.age) != int'(age)) begin
+          fail($sformatf("axis %0d age %0d, expected %0d", a, job.age, age));
+        end
+        if (prev_ontime_known[a]) begin
+          for (int k = 0; k < NUM_LEGS; k++) begin
+            if (job.ontime_obs[k] !== prev_ontime[a][k]) begin
+              fail($sformatf(
+                   "axis %0d ontime_obs[%0d] %0d, expected %0d",
+                   a,
+                   k,
+                   job.ontime_obs[k],
+                   prev_ontime[a][k]
+                   ));
+            end
+          end
+        end
+        if (job.observe) cov_observe++;
+        if (job.reseed) cov_reseed++;
+        m_reseed[a] = 1'b0;
+      end
 
       if (prev_retrigger[a]) begin
         provisional_refill[a] = 1'b0;
@@ -670,6 +760,10 @@ module tb_sched;
       record.chunk = 0;
       record.prep_active = 1'b0;
       record.law = job.law;
+      record.observe = job.observe;
+      record.reseed = job.reseed;
+      record.age = int'(job.age);
+      record.ontime = job.ontime_obs;
       issued_q.push_back(record);
     end else begin
       issued_t record;
@@ -709,8 +803,8 @@ module tb_sched;
       if (job.coef_bank !== !prev_bank[a]) begin
         fail($sformatf("axis %0d chunk writes the active bank", a));
       end
-      if (job.init || job.hold || job.restart) begin
-        fail($sformatf("axis %0d chunk carries init, hold or restart", a));
+      if (job.init || job.hold || job.restart || job.observe || job.reseed) begin
+        fail($sformatf("axis %0d chunk carries init, hold, restart, observe or reseed", a));
       end
       m_prep_count[a]++;
       e_preps[a]++;
@@ -724,6 +818,10 @@ module tb_sched;
       record.chunk = int'(job.chunk);
       record.prep_active = job.prep_active;
       record.law = job.law;
+      record.observe = job.observe;
+      record.reseed = job.reseed;
+      record.age = int'(job.age);
+      record.ontime = job.ontime_obs;
       issued_q.push_back(record);
     end
   endtask
@@ -803,6 +901,7 @@ module tb_sched;
           e_overrun_pulses[n]++;
         end
         count_miss(n, 1'b0);
+        m_reseed[n] = 1'b1;
         provisional_refill[n] = 1'b0;
       end
     end
@@ -850,6 +949,12 @@ module tb_sched;
       prev_valid[n] = m_valid[n];
       prev_bank[n] = m_bank[n];
       prev_restart_request[n] = m_restart_request[n];
+      prev_reseed[n] = m_reseed[n];
+      prev_sample_centre[n] = m_sample_centre[n];
+      prev_ontime[n] = m_ontime[n];
+      prev_ontime_known[n] = m_ontime_known[n];
+      prev_sensorless[n] = cfg.sensorless[n];
+      prev_omega_obs[n] = angle.omega_obs[n];
       if (cfg.coef_valid[n] !== m_valid[n] || cfg.coef_active[n] !== m_bank[n]) begin
         fail($sformatf(
              "axis %0d coefficients valid %0b bank %0b, expected %0b and %0b",
@@ -908,9 +1013,15 @@ module tb_sched;
         e_overrun_pulses[n]++;
       end
       prev_late_final[n] = slot[n].late;
+      // a skip while the angle is not valid is a gate skip, apart from the run
       if (skip) begin
-        e_skip[n]++;
-        count_miss(n, clear);
+        m_reseed[n] = 1'b1;
+        if (!angle.valid[n]) begin
+          if (e_gate_skip[n] < AGE_MAX) e_gate_skip[n]++;
+        end else begin
+          e_skip[n]++;
+          count_miss(n, clear);
+        end
       end
 
       if (clear) begin
@@ -935,6 +1046,15 @@ module tb_sched;
         end
       end
 
+      // samples in the cycle of a sample event belong to the event before
+      if (sample.valid[n]) begin
+        m_sample_centre[n] = m_centre[n];
+        m_ontime[n] = sw.ontime_obs[n];
+        m_ontime_known[n] = 1'b1;
+      end
+      if (events.sample_event[n]) begin
+        m_centre[n] = cycle - longint'(cfg.cfg[n][EVENT_WORD][15:0]);
+      end
       if (sample.valid[n]) begin
         for (int c = 0; c < CH_PER_AXIS; c++) begin
           m_data[n][c*SAMPLE_W+:SAMPLE_W] = sample.data[n][c];
@@ -978,7 +1098,8 @@ module tb_sched;
     for (int n = 0; n < NUM_AXES; n++) begin
       logic outage;
       outage = trip.released[n] || trip.override[n] || (cfg.axis_enable[n] && !m_enable_prev[n]) ||
-          (m_parked_prev && !pm.parked);
+          (m_parked_prev && !pm.parked) || (angle.valid[n] && !m_angle_prev[n]);
+      m_angle_prev[n] = angle.valid[n];
       if (outage || prev_law_to_pi[n]) begin
         m_init_request[n] = 1'b1;
       end
@@ -1081,6 +1202,18 @@ module tb_sched;
              e_overrun_pulses[n]
              ));
       end
+      if (int'(cfg.sched_status[n][ST_GATE_SKIPS-ST_SCHED_FIRST]) != e_gate_skip[n]) begin
+        fail($sformatf(
+             "%s axis %0d: SCHED_GATE_SKIPS 0x%08h, expected %0d",
+             name,
+             n,
+             cfg.sched_status[n][ST_GATE_SKIPS-ST_SCHED_FIRST],
+             e_gate_skip[n]
+             ));
+      end
+      if (cfg.sched_status[n][ST_SCHED_WORDS-1] != '0) begin
+        fail($sformatf("%s axis %0d: the last SCHED word does not read zero", name, n));
+      end
       if (o_skip_pulses[n] != e_skip[n]) begin
         fail($sformatf(
              "%s axis %0d: %0d skipped pulses, expected %0d", name, n, o_skip_pulses[n], e_skip[n]
@@ -1139,6 +1272,7 @@ module tb_sched;
     tb_parked = 1'b0;
     tb_dp_block = 1'b0;
     tb_angle_valid = '1;
+    tb_sensorless = '0;
     invalid_cycling = 1'b0;
     dp_len_control = 100;
     dp_len_prep = 16;
@@ -1150,6 +1284,8 @@ module tb_sched;
       tb_ctrl[n] = '0;
       tb_ref[n] = $urandom;
       tb_omega[n] = $urandom;
+      tb_omega_obs[n] = $urandom;
+      tb_event_delay[n] = 0;
       invalid_from[n] = -1;
       invalid_to[n] = -1;
       shadow_mode[n] = '0;
@@ -1356,7 +1492,9 @@ module tb_sched;
     check_status("skip ignore");
   endtask
 
-  // A slot of an axis without a valid angle is skipped and counted like one with unsettled samples.
+  // A slot of an axis without a valid angle is a gate skip: counted in SCHED_GATE_SKIPS, outside
+  // the run of missed events and without evt_skipped, so an axis waiting for its angle with
+  // MISSED_LIMIT set raises no missed cause.
   task automatic test_angle_invalid();
     longint last;
     longint at;
@@ -1368,41 +1506,61 @@ module tb_sched;
     tb_angle_valid[1] = 1'b0;
     pulses = o_skip_pulses[1];
     for (int i = 0; i < 4; i++) begin
-      full_event(1, cycle + 5, 400, 10, 30, 4'hF, 4'h0, last);
+      full_event(1, cycle + 5, 400, 10, 30, (i == 2) ? 4'b0111 : 4'hF, 4'h0, last);
       wait_cycles(200);
     end
     skipped = cfg.sched_status[1][ST_SKIPPED-ST_SCHED_FIRST];
     if (issued_q.size() != 0) fail("angle: job issued without a valid angle");
-    if (o_skip_pulses[1] - pulses != 4) fail("angle: evt_skipped did not pulse for every event");
-    if (o_missed_pulses[1] != 1) fail("angle: missed cause not raised once at the limit");
-    if (skipped != 32'h0004_0004) fail($sformatf("angle: SCHED_SKIPPED 0x%08h", skipped));
+    if (o_skip_pulses[1] != pulses) fail("angle: evt_skipped pulsed for a gate skip");
+    if (o_missed_pulses[1] != 0) fail("angle: missed cause raised while waiting for the angle");
+    if (skipped != 32'h0000_0000) fail($sformatf("angle: SCHED_SKIPPED 0x%08h", skipped));
+    if (cfg.sched_status[1][ST_GATE_SKIPS-ST_SCHED_FIRST] != 32'd4) begin
+      fail($sformatf(
+           "angle: SCHED_GATE_SKIPS 0x%08h", cfg.sched_status[1][ST_GATE_SKIPS-ST_SCHED_FIRST]));
+    end
     check_status("angle invalid");
 
-    // valid again: the next event is issued and the run ends
+    // valid again: the next event is issued as the first job after an outage
     tb_angle_valid[1] = 1'b1;
+    wait_cycles(3);
+    if (cfg.sched_status[1][ST_STATE-ST_SCHED_FIRST][6] !== 1'b1) begin
+      fail("angle: no restart request after the angle became valid");
+    end
     full_event(1, cycle + 5, 400, 10, 30, 4'hF, 4'h0, last);
     wait_quiet();
-    skipped = cfg.sched_status[1][ST_SKIPPED-ST_SCHED_FIRST];
-    if (issued_q.size() != 1) fail("angle: no job once the angle is valid");
-    if (skipped != 32'h0000_0004) fail($sformatf("angle: SCHED_SKIPPED 0x%08h", skipped));
+    if (issued_q.size() != 1) begin
+      fail("angle: no job once the angle is valid");
+    end else if (!issued_q[0].init || !issued_q[0].restart || !issued_q[0].reseed) begin
+      fail("angle: first job after the angle became valid lacks init, restart or reseed");
+    end
+    full_event(1, cycle + 5, 400, 10, 30, 4'hF, 4'h0, last);
+    wait_quiet();
+    if (issued_q.size() != 2 || issued_q[1].init || issued_q[1].restart || issued_q[1].reseed) begin
+      fail("angle: second job after the angle became valid");
+    end
 
-    // low only while the slot collects its inputs: not checked, the job runs
+    // low only while the slot collects its inputs: not checked, the job runs after an outage
     at = cycle + 5;
     full_event(1, at, 400, 10, 30, 4'hF, 4'h0, last);
     invalid_from[1] = at;
     invalid_to[1]   = last;
     wait_quiet();
-    if (issued_q.size() != 2) fail("angle: a low angle valid before the check stopped the job");
+    if (issued_q.size() != 3) begin
+      fail("angle: a low angle valid before the check stopped the job");
+    end else if (!issued_q[2].restart) begin
+      fail("angle: job after a short loss of the angle lacks restart");
+    end
 
-    // low in the one cycle of the check: skipped
+    // low in the one cycle of the check: a gate skip
     at = cycle + 5;
     full_event(1, at, 400, 10, 30, 4'hF, 4'h0, last);
     invalid_from[1] = last + 1;
     invalid_to[1]   = last + 1;
     wait_quiet();
     skipped = cfg.sched_status[1][ST_SKIPPED-ST_SCHED_FIRST];
-    if (issued_q.size() != 2) fail("angle: job issued with the angle invalid at the check");
-    if (skipped != 32'h0001_0005) fail($sformatf("angle: SCHED_SKIPPED 0x%08h", skipped));
+    if (issued_q.size() != 3) fail("angle: job issued with the angle invalid at the check");
+    if (skipped != 32'h0000_0000) fail($sformatf("angle: SCHED_SKIPPED 0x%08h", skipped));
+    if (cfg.sched_status[1][ST_GATE_SKIPS-ST_SCHED_FIRST] != 32'd5) fail("angle: fifth gate skip");
     invalid_from[1] = -1;
     invalid_to[1] = -1;
 
@@ -1412,10 +1570,169 @@ module tb_sched;
     full_event(0, cycle + 5, 600, 10, 30, 4'hF, 4'h0, last);
     full_event(1, cycle + 5, 500, 10, 30, 4'hF, 4'h0, last);
     wait_quiet();
-    if (count_issued(0, JOB_CONTROL) != 1 || count_issued(1, JOB_CONTROL) != 2)
+    if (count_issued(0, JOB_CONTROL) != 1 || count_issued(1, JOB_CONTROL) != 3)
       fail("angle: the valid axis did not run beside the invalid one");
     check_status("angle mixed");
     tb_angle_valid = '1;
+
+    // STATS_CLEAR holds the gate skips at zero too
+    tb_ctrl[1] = 32'h0001_0003;
+    wait_cycles(3);
+    if (cfg.sched_status[1][ST_GATE_SKIPS-ST_SCHED_FIRST] != '0) fail("angle: STATS_CLEAR");
+  endtask
+
+  // Gate skips neither add to nor clear the run of missed events; other skips go on counting it.
+  task automatic test_gate_run();
+    longint last;
+    sid_word_t skipped;
+    do_reset();
+    tb_ctrl[0] = 32'h0000_0003;
+    enable_axes(4'b0001);
+    for (int i = 0; i < 2; i++) begin
+      full_event(0, cycle + 5, 400, 10, 30, 4'b0111, 4'h0, last);
+      wait_cycles(200);
+    end
+    tb_angle_valid[0] = 1'b0;
+    for (int i = 0; i < 3; i++) begin
+      full_event(0, cycle + 5, 400, 10, 30, (i == 1) ? 4'b0111 : 4'hF, 4'h0, last);
+      wait_cycles(200);
+    end
+    skipped = cfg.sched_status[0][ST_SKIPPED-ST_SCHED_FIRST];
+    if (skipped != 32'h0002_0002 || o_missed_pulses[0] != 0) begin
+      fail($sformatf("gate run: SCHED_SKIPPED 0x%08h after gate skips", skipped));
+    end
+    tb_angle_valid[0] = 1'b1;
+    wait_cycles(2);
+    full_event(0, cycle + 5, 400, 10, 30, 4'b0111, 4'h0, last);
+    wait_cycles(200);
+    skipped = cfg.sched_status[0][ST_SKIPPED-ST_SCHED_FIRST];
+    if (skipped != 32'h0003_0003 || o_missed_pulses[0] != 1) begin
+      fail($sformatf(
+           "gate run: SCHED_SKIPPED 0x%08h, %0d missed pulses at the limit",
+           skipped,
+           o_missed_pulses[0]
+           ));
+    end
+    if (cfg.sched_status[0][ST_GATE_SKIPS-ST_SCHED_FIRST] != 32'd3) fail("gate run: gate skips");
+    full_event(0, cycle + 5, 400, 10, 30, 4'hF, 4'h0, last);
+    wait_quiet();
+    if (issued_q.size() != 1 || cfg.sched_status[0][ST_SKIPPED-ST_SCHED_FIRST][31:16] != 0) begin
+      fail("gate run: the job did not end the run");
+    end
+    check_status("gate run");
+  endtask
+
+  // Observer fields of a sensorless axis: observe, omega_obs, the age from the window centre, the
+  // on-times taken with the samples, and reseed after skipped and refilled events.
+  task automatic test_observer();
+    longint last;
+    longint at;
+    longint centre;
+    sid_period_t ontime[NUM_LEGS];
+    do_reset();
+    tb_sensorless = 4'b0001;
+    tb_event_delay[0] = 37;
+    tb_event_delay[1] = 5;
+    tb_omega_obs[0] = 32'sh0123_4567;
+    set_mode(0, LAW_PI, 1'b0);
+    enable_axes(4'b0011);
+
+    // on-times change in the cycle after the sample event and are taken with the samples
+    at = cycle + 5;
+    full_event(0, at, 1500, 10, 30, 4'hF, 4'h0, last);
+    full_event(1, at + 2, 1500, 10, 30, 4'hF, 4'h0, last);
+    wait_cycles(20);
+    ontime = sw.ontime_obs[0];
+    wait_quiet();
+    if (issued_q.size() != 2 || issued_q[0].axis != 0 || issued_q[1].axis != 1) begin
+      fail("observer: jobs of the first events");
+    end else begin
+      centre = at - 37;
+      if (!issued_q[0].observe || issued_q[1].observe) fail("observer: observe follows sensorless");
+      if (issued_q[0].age != int'(issued_q[0].at - centre)) begin
+        fail($sformatf("observer: age %0d, expected %0d", issued_q[0].age, issued_q[0].at - centre
+             ));
+      end
+      if (issued_q[1].age != int'(issued_q[1].at - (at + 2 - 5))) fail("observer: age of axis 1");
+      if (issued_q[0].ontime != ontime) fail("observer: on-times not those of the samples");
+      if (issued_q[0].reseed || !issued_q[0].restart) fail("observer: first job after enable");
+    end
+
+    // a skipped event, then a refilled one, each mark the next job for a reseed
+    full_event(0, cycle + 5, 1500, 10, 30, 4'b0111, 4'h0, last);
+    wait_cycles(100);
+    full_event(0, cycle + 5, 1500, 10, 30, 4'hF, 4'h0, last);
+    wait_quiet();
+    full_event(0, cycle + 5, 1500, 10, 30, 4'hF, 4'h0, last);
+    wait_quiet();
+    tb_dp_block = 1'b1;
+    full_event(0, cycle + 5, 1500, 10, 30, 4'hF, 4'h0, last);
+    wait_cycles(60);
+    full_event(0, cycle + 5, 1500, 10, 30, 4'hF, 4'h0, last);
+    wait_cycles(60);
+    tb_dp_block = 1'b0;
+    wait_quiet();
+    if (issued_q.size() != 5) begin
+      fail($sformatf("observer: %0d jobs", issued_q.size()));
+    end else begin
+      if (!issued_q[2].reseed || issued_q[3].reseed || !issued_q[4].reseed) begin
+        fail("observer: reseed after a skipped and a refilled event");
+      end
+      if (issued_q[2].restart || issued_q[4].restart) fail("observer: reseed jobs carry restart");
+    end
+
+    // the longest event delay saturates the age
+    tb_event_delay[0] = 65535;
+    at = cycle + 5;
+    full_event(0, at, 1500, 10, 30, 4'hF, 4'h0, last);
+    wait_quiet();
+    if (issued_q[$].age != AGE_MAX) fail("observer: age not saturated");
+    tb_event_delay[0] = 65510;
+    full_event(0, cycle + 5, 1500, 10, 30, 4'hF, 4'h0, last);
+    wait_quiet();
+    if (issued_q[$].age != AGE_MAX) fail("observer: age past 65535 not saturated");
+    tb_event_delay[0] = 0;
+    at = cycle + 5;
+    full_event(0, at, 1500, 10, 30, 4'hF, 4'h0, last);
+    wait_quiet();
+    if (issued_q[$].age != int'(issued_q[$].at - at)) fail("observer: age with no delay");
+
+    // the speed is taken in the pick cycle, and a disabled sensorless bit stops observing
+    tb_omega_obs[0] = -32'sd99;
+    tb_sensorless   = 4'b0000;
+    full_event(0, cycle + 5, 1500, 10, 30, 4'hF, 4'h0, last);
+    wait_quiet();
+    if (issued_q[$].observe) fail("observer: observe without the sensorless bit");
+    check_status("observer");
+  endtask
+
+  // In asynchronous mode the samples carry the centre of their own sample event, and a valid in
+  // the cycle of a sample event belongs to the event before.
+  task automatic test_observer_async();
+    longint at;
+    longint centre;
+    do_reset();
+    tb_sensorless = 4'b1000;
+    tb_event_delay[3] = 12;
+    set_mode(3, LAW_DEADBEAT, 1'b1);
+    enable_axes(4'b1000);
+    at = cycle + 5;
+    schedule_pulse(STIM_SAMPLE_EVENT, 3, at);
+    schedule_samples(3, at + 20, 4'hF, 4'h0);
+    schedule_pulse(STIM_SAMPLE_EVENT, 3, at + 20);
+    centre = at - 12;
+    wait_cycles(40);
+    schedule_event(3, cycle + 2, 900);
+    schedule_pair(3, cycle + 20, PAIR_PARK);
+    schedule_pair(3, cycle + 21, PAIR_OUT);
+    wait_quiet();
+    if (issued_q.size() != 1) begin
+      fail($sformatf("observer async: %0d jobs", issued_q.size()));
+    end else if (issued_q[0].age != int'(issued_q[0].at - centre)) begin
+      fail($sformatf(
+           "observer async: age %0d, expected %0d", issued_q[0].age, issued_q[0].at - centre));
+    end
+    check_status("observer async");
   endtask
 
   task automatic test_apply_job();
@@ -1701,6 +2018,8 @@ module tb_sched;
     tb_ctrl[2] = 32'h0000_0008;
     tb_ctrl[3] = 32'h0000_0006;
     set_mode(1, LAW_PI, 1'b1);
+    tb_sensorless = 4'b0110;
+    for (int n = 0; n < NUM_AXES; n++) tb_event_delay[n] = $urandom_range(300);
     enable_axes(4'b1111);
     invalid_cycling = 1'b1;
     for (int step = 0; step < events_per_axis * NUM_AXES; step++) begin
@@ -1715,6 +2034,10 @@ module tb_sched;
       dp_len_control = $urandom_range(140, 20);
       dp_write_delay = $urandom_range(40, 2);
       if ($urandom_range(30) == 0) commit(axis, sid_law_e'($urandom_range(3)));
+      if ($urandom_range(50) == 0) tb_sensorless[axis] = !tb_sensorless[axis];
+      tb_omega_obs[axis] = $urandom;
+      // the asynchronous axis has its own sample events
+      if (axis == 1) schedule_pulse(STIM_SAMPLE_EVENT, axis, at + longint'($urandom_range(20)));
       unmarked_percent = (step % 200 < 100) ? 0 : 30;
       full_event(axis, at, $urandom_range(600, 100), $urandom_range(25, 3), $urandom_range(60, 2),
                  settled, 4'h0, last);
@@ -1757,8 +2080,10 @@ module tb_sched;
           jobs, refills, lates, skips, missed, applies, preps);
       $display("random: %0d jobs issued before the previous write, %0d followings ended by a third",
                track_second, track_dropped);
+      $display("random: %0d jobs observed, %0d reseeded, %0d gate skips of axis 2", cov_observe,
+               cov_reseed, e_gate_skip[2]);
       if (refills == 0 || lates == 0 || skips == 0 || missed == 0 || applies == 0 || preps == 0 ||
-          track_second == 0) begin
+          track_second == 0 || cov_observe == 0 || cov_reseed == 0 || e_gate_skip[2] == 0) begin
         fail("random: a case was not reached");
       end
     end
@@ -1767,8 +2092,17 @@ module tb_sched;
   initial begin
     int seed;
     errors = 0;
-    cycle  = 0;
-    rst_n  = 1'b0;
+    cycle = 0;
+    rst_n = 1'b0;
+    cov_reseed = 0;
+    cov_observe = 0;
+    cov_age_saturated = 0;
+    sample_event_prev = '0;
+    for (int n = 0; n < NUM_AXES; n++) begin
+      cfg.cfg[n] = '0;
+      m_ontime_known[n] = 1'b0;
+      for (int k = 0; k < NUM_LEGS; k++) sw.ontime_obs[n][k] = '0;
+    end
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
 
@@ -1779,6 +2113,9 @@ module tb_sched;
     test_overrun_coincident();
     test_skip_missed();
     test_angle_invalid();
+    test_gate_run();
+    test_observer();
+    test_observer_async();
     test_apply_job();
     test_apply_free();
     test_init_hold();
