@@ -82,8 +82,9 @@ module sid_pwm_checker
   logic sample_event_q;
   sid_period_t ontime_obs_q[NUM_LEGS];
 
+  // a reset clears the counts, so the cycle after one is excused like an event
   always_ff @(posedge clk_axis_i) begin
-    sample_event_q <= sample_event;
+    sample_event_q <= sample_event || !rst_ni;
     ontime_obs_q   <= ontime_obs;
   end
 
