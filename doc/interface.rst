@@ -1597,8 +1597,16 @@ any checked channel of its samples was not settled or was faulted when the sampl
 A complete slot is also skipped when ``angle.valid[n]`` is low. The flag is read in every cycle in
 which the slot is complete and not yet picked.
 Channel c is checked when it is enabled (``AX_CTRL.CH_EN`` bit c) and bit c of
-``SCHED_CTRL.CH_IGNORE`` is clear. A skipped slot is emptied, the event is counted, and
-``cfg.evt_skipped[n]`` pulses in the following cycle. A complete slot that passes the check is ready.
+``SCHED_CTRL.CH_IGNORE`` is clear. A skip in a cycle with ``angle.valid[n]`` low is a gate skip,
+whatever the samples and coefficients, and every other skip is a check skip. A skipped slot is
+emptied. A check skip is counted in SCHED_SKIPPED and ``cfg.evt_skipped[n]`` pulses in the following
+cycle. A gate skip is counted in SCHED_GATE_SKIPS and gives no pulse. A complete slot that passes the
+check is ready.
+
+With every delivery the sample registers also take ``sw.ontime_obs[n]`` and the age of the delivery's
+window centre. The window centre of a sample event in cycle e is e - DELAY, where DELAY is bits [15:0]
+of CFG word CFG_PWM_FIRST + 1 in cycle e. A delivery belongs to the latest sample event of its axis
+before its own cycle. Before the first sample event after a core reset the age is 65535.
 
 Job events of a disabled axis are ignored. A slot is emptied without a count while its axis is disabled
 and while ``pm.parked`` is high.
@@ -1691,8 +1699,9 @@ counted if it was late. Following ends for every job of the axis while it is dis
 Missed deadlines
 ----------------
 
-Every skipped or refilled event of an axis adds one to its run of events without an issued job, and the
-issue of a control job of the axis clears the run. When the run reaches ``SCHED_CTRL.MISSED_LIMIT``,
+Every check skip and every refilled event of an axis adds one to its run of events without an issued
+job, and the issue of a control job of the axis clears the run. A gate skip neither adds to nor clears
+the run, so an axis waiting for its angle raises no missed cause. When the run reaches ``SCHED_CTRL.MISSED_LIMIT``,
 ``fault.missed[n]`` pulses once. A limit of 0 disables the cause. The run is cleared while the axis is
 disabled or the block is parked.
 
@@ -1787,7 +1796,8 @@ Jobs with hold therefore carry no init, and the first job after the override end
 ``job.restart`` marks the first job after an outage, in which the gates were off: it is set on a job
 with ``init`` when the axis has a restart request. A restart request is raised by the same causes as an
 init request except the law change (release of a trip after re-arm, a rising enable, the end of park
-and every cycle of override), is 1 after reset, and is cleared with the init request. A law change to
+and every cycle of override) and by a rising ``angle.valid[n]``, because the gates were held off while
+the angle was not valid. It is 1 after reset and is cleared with the init request. A law change to
 PI by apply therefore gives ``init`` alone, and a job after an outage gives both.
 
 Latency measurement
@@ -1909,10 +1919,14 @@ Status
      -
      - [13]
      - coefficients valid, as ``cfg.coef_valid[n]``
-   * - 38, 39
+   * - 38
+     - SCHED_GATE_SKIPS
+     - [15:0]
+     - gate skips, saturating, held at zero by STATS_CLEAR; [31:16] reads zero
+   * - 39
      - \-
      - \-
-     - read zero
+     - reads zero
 
 After a core reset every counter is 0, and SCHED_STATE has only the init and restart requests set.
 
@@ -3388,7 +3402,10 @@ since it was last cleared, and is high in that load-point cycle. It is cleared, 
   of them lasts);
 * ``trip.released[AXIS]``;
 * ``cfg.evt_lock_lost[AXIS]``, the pulse with which the sigma-delta bank reports that the axis has
-  lost lock.
+  lost lock;
+* ``angle.valid[AXIS]`` low (held clear while it lasts). Compares ready while the angle is not valid
+  are dropped, so the gates come back only with compares whose ``compares_ready`` comes after the last
+  cycle with the angle not valid.
 
 Compares count as written when their ``compares_ready`` comes after the last cycle with a cause, even
 if their ``vref.valid`` came before it. While the running flag is low every request is low, and so is
@@ -3477,6 +3494,15 @@ In every law, each phase counts the cycles in which its switching state is high.
 change in the following cycle and then hold until the next event. A count covers
 the cycles from one sample event up to the cycle before the next. The axis clock must run for the count to
 advance.
+
+Each phase also counts the cycles in which its switching state is high over every interval between
+two consecutive carrier points of the sample mode, from a carrier point's cycle up to the cycle before
+the next, in every law and in synchronous and asynchronous mode. The counts of the interval ending at
+a carrier point are kept with that point's event while its delay runs. At the end of each
+``sample_event`` cycle they go to ``sw.ontime_obs[AXIS][k]``, which changes in the following cycle and
+holds until the next event. A carrier point that finds no free delay, or whose event is not given,
+gives no new counts. Counts saturate at 65535, and a reset clears them. When two delays run out
+together after a change of EVENT_DELAY, the one event takes the counts of one of the two points.
 
 Changeover from hysteresis
 --------------------------
@@ -4769,10 +4795,10 @@ is set when POLE_PAIRS is 0. The other status fields keep their encoder meaning,
 tracking of the axis continues. ``fault.encoder[n]`` of a resolver-source axis is the fault level of
 its resolver while the resolver is on, in the same cycle, and the encoder flags do not reach it.
 
-The scheduler treats a slot of an axis whose ``angle.valid`` is low when the slot is checked like a slot
-with an unsettled sample: it is skipped and counted, and the skip counts toward MISSED_LIMIT. So the
-gates of an axis enabled on a resolver that is not yet valid stay all-off until the first job after it
-becomes valid, and software should enable such an axis once RES_STATE shows the resolver valid.
+A slot checked while ``angle.valid`` is low is a gate skip. It is counted in SCHED_GATE_SKIPS and does
+not count toward MISSED_LIMIT. The gates stay all-off until the first job after the resolver is valid,
+and that job carries ``restart``. Software should still enable such an axis once RES_STATE shows the
+resolver valid.
 
 Power
 -----
@@ -4792,7 +4818,8 @@ holds ``sid_rdc``.
    * - ``en_axis[n]`` (modulator domain)
      - ``cfg.axis_enable[n]`` and not parked, as in release 1.0
    * - ``en_res``
-     - any resolver on, or ``res_busy``
+     - any resolver on, or ``res_busy``, in every park state; or, while ``parked`` is low, an axis with
+       both ``cfg.sensorless[n]`` and ``cfg.axis_enable[n]`` set
 
 ``res_busy`` is high while an observer slot whose ``obs_run`` is low still shows VALID, so that a park
 or a disable clears every slot although the resolver domain is then gated. It is also high while
