@@ -662,3 +662,90 @@ channel pins. The points are declared in ``sid_cover_resolver`` (``dv/bfm``), wh
        with the first and last resolver.
      - ``top_res_park``, ``rdc_reset``
      - ``cover_res_park_lender``, ``cover_res_exc_start``, ``cover_res_exc_stop``
+   * - RES-9
+     - A DC-level fault holds the fault level until a negative-peak update whose DC check passes:
+       one open winding biased inside the magnitude window gives one trip, and a re-arm in the half
+       period after a positive-peak update, with the winding open or healed, does not release the
+       axis.
+     - ``top_res_dc_hold``
+     - ``cover_res_fault_dc``, ``cover_res_trip_position``
+   * - RES-10
+     - A peak before a resolver turns on gives it no stamp and no mark, also when its stamp or only
+       its mark falls after the turn-on; a peak in the turn-on cycle gives the first mark.
+     - ``top_res_first_mark``
+     - ``cover_res_on_running``
+
+Sensorless axes in the system
+=============================
+
+These rows are checked at the top level with the plant turning at a fixed speed, so that its back
+EMF is known, and the forced angle placed on the rotor once the forced speed has reached the
+rotor's. The points are declared in ``sid_cover_sensorless`` (``dv/bfm``), which ``tb_top``
+instantiates on the interface instances and the APB pins. A refusal point counts a write answered
+with PSLVERR whose setup cycle breaks the named rule of the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 40 25 25
+
+   * - Row
+     - Feature or case
+     - Tests
+     - Cover point or proof
+   * - SLS-1
+     - Modes: a sensorless axis leaves OFF for FORCED with alignment when it is enabled, hands over
+       to the observer, returns to FORCED at low speed, and is lost by a start time-out or by a
+       loss of the slot. Every change pulses SL_MODE once.
+     - ``top_sl_mode_model``, ``top_sl_reverse``, ``top_sl_blocked``, ``top_sl_loss``,
+       ``top_sl_park``
+     - ``cover_sls_mode_forced``, ``cover_sls_mode_observer``, ``cover_sls_mode_lost``,
+       ``cover_sls_off_forced``, ``cover_sls_handover``, ``cover_sls_observer_forced``,
+       ``cover_sls_forced_lost``, ``cover_sls_observer_lost``, ``cover_sls_mode_event``,
+       ``cover_sls_align``, ``cover_sls_align_end``, ``cover_sls_offset_step``,
+       ``cover_sls_lost_timeout``, ``cover_sls_lost_loss``
+   * - SLS-2
+     - Leaving a mode from outside the sample events: a re-arm restarts FORCED with alignment from
+       LOST, FORCED or OBSERVER; a disable, a park or a host reset turns the mode off.
+     - ``top_sl_park``, ``top_sl_refusals``, ``top_sl_resets``, ``top_sl_blocked``
+     - ``cover_sls_lost_forced``, ``cover_sls_rearm_restart``, ``cover_sls_lost_off``,
+       ``cover_sls_forced_off``, ``cover_sls_observer_off``, ``cover_sls_mode_off_parked``
+   * - SLS-3
+     - A resolver axis waiting for VALID with MISSED_LIMIT set and the missed cause enabled does
+       not trip: its skips are gate skips (SCHED word 38), not SCHED_SKIPPED, no SKIPPED interrupt,
+       the gates all-off until the first job after VALID; when the angle falls while the gates run,
+       they are all-off from the cycle after and wait for new compares (review SL3). A lost
+       sensorless axis gives gate skips too.
+     - ``top_sl_rs1_wait``, ``top_sl_park``
+     - ``cover_sls_gate_skip_resolver``, ``cover_sls_gate_skip_lost``
+   * - SLS-4
+     - Law changes among PI, deadbeat and hysteresis at speed, an OSR change and a carrier period
+       change while running sensorless (review SL8): the slot stays VALID, no trip, no change of
+       mode, the angle error within its target after the re-seed.
+     - ``top_sl_law_change``, ``top_sl_osr_period``
+     - ``cover_sls_job_fresh``, ``cover_sls_job_reseed``, ``cover_sls_slot_valid``
+   * - SLS-5
+     - Load: four sensorless deadbeat axes at 200 kHz staggered a quarter period, and two
+       sensorless axes beside a resolver axis and its lender, each within the latency target and
+       the datapath enable duty.
+     - ``top_sl_load``
+     - ``cover_sls_slot_update``
+   * - SLS-6
+     - Budget of the observer's angle: from ``obs.valid`` to SL_OBS_ANGLE showing the slot's update
+       within 48 cycles alone and 200 cycles with four resolver samples coincident, always before
+       the axis's next sample event, with the entry's age from its carrier point.
+     - ``top_sl_budget``
+     - ``cover_res_coincident``, ``cover_sls_slot_update``
+   * - SLS-7
+     - Park with a sensorless axis: the resolver domain off once the slot is cleared, the mode off,
+       the counters equal to the testbench's count, a trip while parked, and the restart in
+       FORCED with alignment after the park and after the re-arm.
+     - ``top_sl_park``
+     - ``cover_sls_mode_off_parked``
+   * - SLS-8
+     - Every refusal of the sensorless registers: SENSORLESS changed while enabled, with
+       RES_SOURCE, with LEND, with an asynchronous active set, the commit of an asynchronous set
+       on a sensorless axis, and HANDOVER not above LOW; the masks, read-only and unmapped words
+       of the new blocks; each reset alone in mid-run and an access in the first cycle after it.
+     - ``top_sl_refusals``, ``top_sl_resets``
+     - ``cover_sls_refuse_enable``, ``cover_sls_refuse_res_source``, ``cover_sls_refuse_lend``,
+       ``cover_sls_refuse_async``, ``cover_sls_refuse_commit``, ``cover_sls_refuse_order``

@@ -13,6 +13,9 @@ dv/bfm/sid_loop_monitor.sv
 dv/bfm/sid_cover_control.sv
 dv/bfm/sid_cover_system.sv
 dv/bfm/sid_cover_resolver.sv
+dv/bfm/sid_cover_sensorless.sv
 dv/model/sid_ref_pkg.sv
 dv/model/sid_record_board_pkg.sv
+dv/model/sid_obs_ref_pkg.sv
+dv/model/sid_sl_model_pkg.sv
 dv/top/tb_top.sv

@@ -282,7 +282,6 @@ module tb_top;
       .valid_i(u_dut.res.valid),
       .settled_i(u_dut.res.settled),
       .update_valid_i(u_dut.res.update_valid),
-      .update_res_i(u_dut.res.update_res),
       .update_angle_i(u_dut.res.update_angle),
       .update_speed_i(u_dut.res.update_speed),
       .angle_valid_i(u_dut.res.angle_valid),
@@ -291,6 +290,43 @@ module tb_top;
       .prot_status_i(u_dut.cfg.prot_status),
       .parked_i(u_dut.pm.parked),
       .en_filter_i(u_dut.pm.en_filter)
+  );
+
+  // cover points of the sensorless rows of the test plan
+  sid_cover_sensorless u_cover_sensorless (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .axis_enable_i(u_dut.cfg.axis_enable),
+      .sensorless_i(u_dut.cfg.sensorless),
+      .lend_i(u_dut.cfg.lend),
+      .res_source_i(u_dut.cfg.res_source),
+      .rearm_i(u_dut.cfg.rearm),
+      .prm_i(u_dut.cfg.prm),
+      .prm_shadow_i(u_dut.cfg.prm_shadow),
+      .sl_cfg_i(u_dut.cfg.sl_cfg),
+      .sl_status_i(u_dut.cfg.sl_status),
+      .sched_status_i(u_dut.cfg.sched_status),
+      .evt_sl_mode_i(u_dut.cfg.evt_sl_mode),
+      .evt_sl_lost_i(u_dut.cfg.evt_sl_lost),
+      .update_valid_i(u_dut.res.update_valid),
+      .update_obs_i(u_dut.res.update_obs),
+      .obs_valid_i(u_dut.res.obs_valid),
+      .job_issue_i(u_dut.job.issue),
+      .job_kind_i(u_dut.job.kind),
+      .job_observe_i(u_dut.job.observe),
+      .job_restart_i(u_dut.job.restart),
+      .job_reseed_i(u_dut.job.reseed),
+      .parked_i(u_dut.pm.parked),
+      .res_on_i(u_dut.cfg.res_on),
+      .res_exc_en_i(res_exc_en),
+      .paddr_i(paddr),
+      .psel_i(psel),
+      .penable_i(penable),
+      .pwrite_i(pwrite),
+      .pwdata_i(pwdata),
+      .pstrb_i(pstrb),
+      .pready_i(pready),
+      .pslverr_i(pslverr)
   );
 
   // per axis: plant, modulators, encoder
@@ -597,6 +633,10 @@ module tb_top;
   `include "tb_plan_system_tests.svh"
   `include "tb_soak_tests.svh"
   `include "tb_resolver_tests.svh"
+  `include "tb_sensorless_setup.svh"
+  `include "tb_sensorless_tests.svh"
+  `include "tb_sensorless_model_tests.svh"
+  `include "tb_sensorless_system_tests.svh"
 
   initial begin
     rst_n   = 1'b0;
