@@ -58,7 +58,9 @@ module sid_pm_checker
         (((sensorless & axis_enable) != '0) && !parked);
   end
 
-  assert property (@(posedge clk_i) disable iff (reset_active) !res_wanted_q |-> !en_res)
+  // A reset cycle is excluded through the sampled reset, not through disable iff, which reads the
+  // current value. A one-cycle reset released at the clock edge would otherwise be missed.
+  assert property (@(posedge clk_i) !reset_active && !res_wanted_q |-> !en_res)
   else $error("resolver enable high without a resolver, a busy unit or a sensorless axis");
 
   assert property (@(posedge clk_i) (en_filter & en_axis) == en_axis)
@@ -68,7 +70,7 @@ module sid_pm_checker
     assert property (@(posedge clk_i) lend_active[n] |=> en_filter[n])
     else $error("filter enable low while axis %0d lends", n);
 
-    assert property (@(posedge clk_i) disable iff (reset_active) parked_state && $past(
+    assert property (@(posedge clk_i) !reset_active && parked_state && $past(
         parked_state
     ) && !$past(
         reset_active
@@ -81,14 +83,14 @@ module sid_pm_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) dp_request || dp_busy |=> en_dp)
   else $error("datapath enable low after a request");
 
-  assert property (@(posedge clk_i) disable iff (reset_active) parked_state && $past(
+  assert property (@(posedge clk_i) !reset_active && parked_state && $past(
       parked_state
   ) && !$past(
       reset_active
   ) |-> (en_axis == '0) && !en_dp)
   else $error("axis or datapath domain enabled while parked");
 
-  assert property (@(posedge clk_i) disable iff (reset_active) parked && $past(
+  assert property (@(posedge clk_i) !reset_active && parked && $past(
       parked
   ) && !$past(
       reset_active

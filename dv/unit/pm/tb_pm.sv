@@ -443,6 +443,42 @@ module tb_pm;
     check_gated_edges("core reset");
   endtask
 
+  // one-cycle host reset driven from the clock edge, as the host's reset flop drives it
+  task automatic edge_host_reset(input string name);
+    @(posedge clk);
+    presetn <= 1'b0;
+    tb_presetn = 1'b0;
+    @(negedge clk);
+    if (!pm.en_res || (pm.en_axis != '1) || !pm.en_cap) begin
+      fail({name, ": enables in the reset cycle"});
+    end
+    @(posedge clk);
+    presetn <= 1'b1;
+    tb_presetn = 1'b1;
+    @(negedge clk);
+    if (!pm.en_res || (pm.en_axis != '1)) fail({name, ": enables in the cycle after the reset"});
+    @(negedge clk);
+    if (pm.en_res || (pm.en_axis != '0) || pm.en_cap) begin
+      fail({name, ": enables after the reset"});
+    end
+  endtask
+
+  task automatic test_edge_reset();
+    idle_inputs();
+    wait_cycles(4);
+    edge_host_reset("edge reset");
+
+    tb_axis_enable = 4'b1111;
+    tb_park = 1'b1;
+    wait_cycles(10);
+    if (!pm.parked) fail("edge reset in park: not parked");
+    edge_host_reset("edge reset in park");
+    tb_park = 1'b0;
+    tb_axis_enable = '0;
+    wait_cycles(6);
+    check_gated_edges("edge reset");
+  endtask
+
   // axis 2 lends pair 0 (resolver 4) while axis 0 runs a motor
   task automatic test_lend_park();
     tb_axis_enable = 4'b0001;
@@ -667,6 +703,7 @@ module tb_pm;
     test_domains();
     test_park();
     test_reset_in_park();
+    test_edge_reset();
     test_lend_park();
     test_sensorless();
     test_counters();
