@@ -8,7 +8,8 @@ F1 from a formal proof. H1 to H3 come from a review of the registered host respo
 to L15 from two reviews of a bumpless change from hysteresis to a compare law, each made by a reviewer
 who had only the requirements and the changed part of the specification. C1, D1, A1, O1, G1 and G2 are faults
 found in testing. RS1 to RS5 come from a review of the resolver interface by one reviewer who had only
-the requirements and the plan. A row whose test has not landed, or whose fix is not built, says so. Tests are named as in
+the requirements and the plan, and SL1 to SL8 from a review of the sensorless observer by one reviewer
+who had only the requirements and the plan. E1 was found while the observer's tests were written. A row whose test has not landed, or whose fix is not built, says so. Tests are named as in
 ``dv/tests.txt`` and run by ``make test``.
 
 .. list-table::
@@ -446,3 +447,87 @@ the requirements and the plan. A row whose test has not landed, or whose fix is 
        the following negative peak sample) decide within one excitation period.
      - ``top_res_faults`` (open sine and open cosine winding at angle 0 and at another angle, lost
        excitation, stuck bit, each tripping within two excitation periods), ``rdc_checks``
+
+   * - SL1
+     - Salient plant (Ld 0.3, Lq 0.45, flux 0.9 per unit), id 0, iq 0.6, steady speed. A saliency
+       term of the wrong sign for the quarter turn J of the EMF and the rotation keeps the model
+       current on the measurement while e_hat settles on e - 2 w (Ld - Lq) J i: an angle error of 11
+       degrees at every speed, which a model written from the same equation shares.
+     - high
+     - J is the positive quarter turn and the model is v = R i + Ld di/dt - w (Ld - Lq) J i + e. The
+       angle targets are measured on a salient plant under load.
+     - ``dp_obs_pi``, ``dp_obs_deadbeat``, ``dp_obs_hyst`` (the observer against a double-precision model of this equation, 10,000 jobs each), ``top_sl_track`` and ``top_sl_mismatch`` (angle error on the salient plant under load)
+   * - SL2
+     - An axis runs in OBSERVER at 0.6 per unit and is parked, and the rotor coasts to rest. A gated
+       slot keeps VALID, its speed and an old stamp, so the first vertex after park hands over at once
+       with an arbitrary angle. An ordinary stop in FORCED takes the EMF below a resolver-style
+       magnitude window, and a catch at rest exceeds the acquisition limit: both latched faults.
+     - high
+     - The angle unit's mode machine owns the observer slot and restarts it whenever the observer
+       starts afresh (enable, re-arm, park, core reset, LOST), so a handover needs validity earned
+       since then. For an observer slot the magnitude window and the acquisition limit only withhold
+       VALID. The only sensorless faults are the start time-out and the entry into LOST.
+     - ``angle_sl_rearm``, ``angle_sl_lost`` and ``angle_sl_random`` (slot restarts at every fresh start), ``rdc_obs_checks`` (magnitude, acquisition, tracking and speed checks only restart the slot, no fault), ``rdc_obs_run``, ``top_sl_park`` (park, a trip while parked and the restart in FORCED), ``top_sl_catch``
+   * - SL3
+     - Axis 2 enters LOST at 0.4 per unit. Its events keep coming without a job, so the
+       missed-deadline cause latches too, possibly with all-axes scope, and stays latched at the
+       first re-arm because no job has run. A resolver axis waiting for VALID meets the same trip.
+     - high
+     - Events skipped by the angle-valid gate are gate skips, counted apart, and add nothing to the
+       run of events without an issued job. One loss raises one cause. The gates of an axis whose
+       angle falls invalid go all-off until fresh compares load.
+     - ``sched`` (gate skips outside the run, no pulse, no missed cause), ``pwm`` (gates all-off while the angle is not valid), ``top_sl_rs1_wait`` and ``top_res_rs1`` (a resolver axis waiting for VALID with the missed cause enabled does not trip), ``top_sl_blocked`` and ``top_sl_loss`` (one position-sensor cause, no missed cause)
+   * - SL4
+     - Deadbeat reference step at job k. Comparing the new sample with the previous estimate while
+       predicting with the voltage of the interval just ended makes the innovation equal the step two
+       jobs later where a matched observer sees zero: an id step of 0.5 per unit at a back EMF of 0.3
+       moved psi_e by 35 degrees. The voltage, measured between sample events, also straddled the
+       compare load at the vertex.
+     - high
+     - Each job predicts the current at its sample from the states of the previous sample and the
+       voltage between the two samples' window centres, then corrects with the measured current. The
+       modulator measures the observer's on-times between those centres.
+     - ``dp_obs_pi``, ``dp_obs_deadbeat``, ``dp_obs_hyst`` (prediction from the interval's voltage), ``pwm`` (observer on-times between carrier points against an independent count, every sample mode, event delays shorter and longer than the interval), ``top_sl_deadbeat_step``
+   * - SL5
+     - Step at sample 0 under deadbeat with a window of 400 cycles: the sinc3 output straddles the
+       slope change at the vertex and reads the current off by about 0.2 window lengths times the
+       slope change, so the prediction overshoots and the step misses 2%.
+     - medium
+     - The observer takes the sample corrected by the filter share, as the deadbeat law does. The 2%
+       target stands on sensorless axes.
+     - ``dp_obs_pi`` and ``dp_obs_deadbeat`` (the corrected sample in the observer), ``top_sl_deadbeat_step``
+   * - SL6
+     - 20 kHz carrier sampled once, 955 Hz electrical: w T is 0.3 and an Euler turn I + w T J grows
+       e_hat by 4.4% per sample, and with gains placed for double poles at 0.9 the error poles reach
+       1.04 and the observer diverges.
+     - medium
+     - e_hat turns by w T with sine and cosine from a series accurate to 2^-16 for \|w T\| up to 0.7
+       rad.
+     - ``dp_obs_pi``, ``dp_obs_deadbeat``, ``dp_obs_hyst`` (turns up to 0.61 rad against the model), ``top_sl_track``
+   * - SL7
+     - Only the handover test was stated in magnitude. At negative speed a literal signed test drops
+       OBSERVER to FORCED at every vertex, never enters LOST, and a blocked reverse start never times
+       out.
+     - medium
+     - Every speed test of the mode machine compares magnitudes.
+     - ``angle_sl_low`` and ``angle_sl_random`` (every speed test in both directions), ``top_sl_reverse``, ``top_sl_blocked``
+   * - SL8
+     - After three unsettled decimations (an OSR or period change) e_hat lags by w times the elapsed
+       time but is handed over with a fresh stamp: a 5 degree step in the tracking error at w T of
+       0.03.
+     - low
+     - A job after skipped or refilled events re-seeds e_hat at its magnitude along the angle in use,
+       turned a quarter turn by the sign of w_obs.
+     - ``sched`` (re-seed after skipped and refilled events), ``dp_obs_*`` (re-seed jobs against the model), ``top_sl_osr_period``
+
+   * - E1
+     - A verifier working a constant speed through the observer equations: after the correction e_hat
+       is the mean EMF of the interval that follows the sample, because the prediction holds the EMF
+       constant over an interval, but its entry was stamped at the window centre, so the tracked
+       angle led the rotor by w T / 2 (0.41 degree at 458 Hz electrical and 5 us, 8.6 degrees at w T of
+       0.3).
+     - medium
+     - The entry carries e_hat turned back by half the interval's turn to first order, within
+       (w T / 2)^3 / 3 rad of the exact turn; the state keeps the unturned value.
+     - ``dp_obs_pi``, ``dp_obs_deadbeat``, ``dp_obs_hyst`` (the entry against the model's e_hat turned
+       back), ``top_sl_track`` (mean angle error printed)

@@ -23,9 +23,11 @@ in SystemVerilog for 400 MHz on ASAP7.
            sid_pm (clock gates, park)
 ```
 
-This is release 1.1, release 1.0 with the resolver interface. The measured results below were taken
-on it, and the known issues list what stands: requirement figures that are missed, tests that fail,
-and weaknesses found and left.
+This is release 1.1, release 1.0 with the resolver interface, with the sensorless observer added
+after it. The observer is built, wired at the top and tested, but it is not yet a release: two of its
+budgets are missed and one of its targets too (see known issues). The measured results below were
+taken on this RTL, and the known issues list what stands: requirement figures that are missed, tests
+that fail, and weaknesses found and left.
 
 ## Features
 
@@ -77,13 +79,29 @@ and weaknesses found and left.
   lending axes), one excitation from a quarter-wave table through a second-order modulator on
   `res_exc_o` with its amplifier enable `res_exc_en_o`, a committed excitation set (period, OSR and
   phase delay per resolver) applied at a positive peak, demodulation marks at the peak plus the phase
-  delay plus the filter's group delay, and `sid_rdc` with a queue of four, a 20-iteration vectoring
+  delay plus the filter's group delay, and `sid_rdc` with a queue (now eight, shared with the
+observer slots), a 20-iteration vectoring
   CORDIC and a type-II tracking loop per resolver that predicts by the cycles counted since the last
   used stamp. Angle valid after a run of good updates, an acquisition time-out, magnitude, rail,
-  DC-level, tracking-error, speed and channel checks raised as the motor axis's position-sensor fault,
+  DC-level (held until a negative-peak check passes), tracking-error, speed and channel checks raised
+  as the motor axis's position-sensor fault,
   and no job of an axis until its resolver is valid. The angle unit turns the resolver angle into the
   electrical angle by the pole-pair ratio and offset, extrapolated from the stamp. Each axis domain is
   split into a filter and a modulator domain, and a resolver domain holds `sid_rdc`.
+- Sensorless source (added after release 1.1): an observer of the extended back EMF of a salient
+  machine in the stationary frame runs in the PI, deadbeat and hysteresis-reference programs of a
+  sensorless axis. Each job predicts the current at its sample from the states of the previous sample
+  and the voltage between the two samples' window centres, which the modulator measures as on-times
+  between carrier points, and corrects with the measured current (after the filter-share correction).
+  The estimated EMF turns by the tracked speed times Ts through a series for sine and cosine, and the
+  entry, turned back by half that turn, goes to one of four observer slots of `sid_rdc`, which
+  serves them with the resolvers from a queue of eight through the vectoring CORDIC and a type-II loop
+  per slot. The angle unit's mode machine per axis starts the motor on a forced angle (alignment,
+  then a ramp to a signed target), hands over to the observer angle with an offset that it slews to
+  zero, returns to the forced angle below the low speed, and enters LOST when the slot loses its
+  validity at speed or the start times out, each raising one position-sensor cause. Events skipped
+  for an invalid angle are gate skips, counted apart and outside the missed-deadline run, and the
+  gates are all-off while the angle is not valid.
 - APB4 host interface with shadow and active parameter sets, per-axis interrupts and a C register
   header (`sw/sid_regs.h`) checked against the RTL's register map. PRDATA, PREADY and PSLVERR leave
   from registers, and no path runs from an input port to an output port.
@@ -144,7 +162,22 @@ mutants beside the test list (with coverage data), and then the coverage report.
 | motor axis enabled on a resolver that is not valid | gates all-off until the angle is valid | all-off through 43 skipped slots, first job after VALID with its Park angle within 0.065 electrical degree | `make test` (top_res_rs1) |
 | three motors, two on resolvers, one lender, deadbeat at 200 kHz staggered | 160 cycles, 25% datapath duty | 154 cycles on every motor axis, 18.15% | `make test` (top_res_load) |
 | domains enabled while parked with resolvers | encoder, register and resolver domains and the lenders' filter domains only | GLB_STATUS 0x00010a0b: the lender's filter domain and the resolver domain enabled in every parked cycle, nothing else; all 13 counters equal to the testbench's count | `make test` (top_res_park) |
-| clock at the slow corner | 2.5 ns | setup slack +103.7 ps, layout estimate met with 16 ps to spare; 311,069 cells, 43,698 um2 (an earlier run of nearly the same RTL gave +26.0 ps) | `make synth` |
+| observer states and entry against double precision, 10,000 random jobs per law with fresh starts, re-seeds and hold jobs | within 2 LSB | largest error of the entry's EMF 0.78 LSB (PI), 0.33 (deadbeat), 0.34 (hysteresis reference); i_hat and i_prev 0.05 LSB, the worse of the two simulators | `make test` (dp_obs_pi, dp_obs_deadbeat, dp_obs_hyst) |
+| sensorless job over the same law's job with a sensor | at most 4 cycles (budget) | PI +28, deadbeat +35, hysteresis reference +29 cycles; +37, +44 and +40 with a re-seed (see known issues) | `make test` (dp_obs_length) |
+| observer slot angle and speed against double precision, 10,000 random observer updates | within 2 LSB | angle 0.020, psi 0.020 LSB of 2^-16 turn, speed 0.310 LSB of 2^-32 turn per cycle | `make test` (rdc_obs_random) |
+| observer entry to the angle unit holding the new angle, alone / with resolver samples waiting | 48 / 200 cycles (budget), before the next sample event | 37 cycles (update after 33) / 130 cycles (update after 126), at least 1,694 cycles before the next sample event; an entry arriving with four resolver samples in the unit test 157 cycles to the update | `make test` (top_sl_budget, rdc_obs_mixed) |
+| electrical angle error at constant speed on the salient plant under load (Ld 0.3, Lq 0.45 per unit), both directions | 2 degrees at a back EMF of 0.2 per unit and above, 5 at the handover speed, speed within 1% | worst 0.37 degree at 0.2 and 0.13 at 0.45 per unit, 1.02 at the handover speed (0.1 per unit); mean speed within 0.27% | `make test` (top_sl_track) |
+| the same with R 20% high and Ld, Lq 10% low in the parameter set | within 5 degrees, no loss | worst 2.28 degrees (at the handover speed), 0.79 at 0.2 per unit; no loss | `make test` (top_sl_mismatch) |
+| deadbeat iq step on a sensorless axis at a back EMF of 0.3 per unit, in the plant's frame | within 2% in two samples | 2.50% and 2.70% at the second and third samples, within 1.32% from the fourth (see known issues) | `make test` (top_sl_deadbeat_step) |
+| PI step on a sensorless axis at a back EMF of 0.3 per unit | as with the encoder | within 0.0125 of the reference from the seventh sample, 0.0025 from the 35th | `make test` (top_sl_pi_step) |
+| start from standstill under load through the handover | no trip, the angle in use moves at most the offset step plus its speed advance per sample, phase current peak within 120% of the start current | no trip, handover 198 samples after the enable, largest move beyond the speed advance 1.036 degrees against an offset step of 1.000 plus the tracking correction, peak 0.407 against 0.480 per unit | `make test` (top_sl_start) |
+| catch of a rotor spinning at a back EMF of 0.5 per unit with zero references, both directions | handover within 200 samples, current below 0.1 per unit, no trip | handover after 15 and 19 samples; current up to 0.039 and 0.052 per unit from 50 samples after the handover (0.38 per unit before it, see known issues); no trip | `make test` (top_sl_catch) |
+| run, stop and reverse through FORCED | no trip, one event per mode change | 4 mode changes, 4 events, 2 handovers, no trip | `make test` (top_sl_reverse) |
+| blocked start and observer loss at speed | one position-sensor cause, no missed-deadline cause, restart after a re-arm | one cause each (latched causes 0x00800), 20 gate skips in LOST, FORCED after the re-arm | `make test` (top_sl_blocked, top_sl_loss) |
+| law changes at speed and an OSR and a carrier-period change on a sensorless axis | slot stays valid, no trip | six law changes with the angle within 0.67 degree; after the OSR change 1.37 degrees at worst, after the period change 0.51; no VALID drop, no trip | `make test` (top_sl_law_change, top_sl_osr_period) |
+| four sensorless axes of deadbeat at 200 kHz staggered | 160 cycles, 25% datapath enable | 146 cycles on every axis, 32.40% (see known issues); two sensorless axes, a resolver axis and its lender 146 cycles, 22.26% | `make test` (top_sl_load) |
+| mode machine against its model over alignment, ramp, handover, return, reverse, loss and time-out | every sample event | 609 sample events, 11 mode changes, no mismatch | `make test` (top_sl_mode_model) |
+| clock at the slow corner | 2.5 ns | setup slack +11.5 ps (on the modulator's observer on-time counts), layout estimate met with 8.4 ps to spare; 379,426 cells, 52,349 um2 | `make synth` |
 | layout of the whole block, WC and BC corners at 2.5 ns | no negative slack, every net routed, no router DRC violation | setup slack +179.4 ps (WC) and +647.5 ps (BC), hold slack +24.9 ps (WC) and +3.9 ps (BC); 454,109 nets, none unrouted, 0 DRC violations; 441,362 cells and 4 macros, cell area 53,788 um2, macros 1,404 um2, die 299.7 x 299.7 um, utilization 63.2% | `make pnr` |
 | synthesized netlist in the closed loop | one top-level test passes | top_pi_step passes with the netlist driving the pins and its outputs equal to the RTL's in every cycle | `make pnr` (pnr-gate-test) |
 | control outputs after a reset from an unknown state | known within the specification's bound (one edge) | gate_o, sd_clk_o, pready_o, pslverr_o, irq_o, res_exc_o and res_exc_en_o known from the first reset edge | `make pnr` (pnr-gate-reset) |
@@ -156,6 +189,20 @@ mutants beside the test list (with coverage data), and then the coverage report.
 ## Known issues
 
 Requirement figures missed:
+
+- With four sensorless axes of deadbeat at 200 kHz staggered a quarter period the datapath clock is
+  enabled in 32.40% of the cycles, against the 25% target (`top_sl_load`); the latency stays at 146
+  cycles. A sensorless job is 28 to 44 cycles longer than the same law's job with a sensor, against a
+  budget of 4 (`dp_obs_length`): the observer needs 38 to 46 instructions (47 to 55 with a re-seed),
+  and the PI, deadbeat and hysteresis-reference programs leave only 26, 16 and 19 idle issue slots
+  before their report, so the rest follows the program. Two schedules were built (one segment per law
+  scheduled forward and backward, then the re-seed as its own variant with slot-aware and randomized
+  list scheduling); this is the better one. Meeting the budget needs fewer observer instructions or a
+  second issue lane.
+- The deadbeat iq step on a sensorless axis at a back EMF of 0.3 per unit reads 2.50% and 2.70% of the
+  step at the second and third samples (limit 2%) and stays within 1.32% from the fourth
+  (`top_sl_deadbeat_step`). The angle in use is within 0.14 degree at these jobs, so this is the
+  switching ripple of the encoder axis's step below, not the observer.
 
 - The change from hysteresis to deadbeat holds the current over the changeover and settles within
   0.0024 of the reference from the third sample, but on the way it passes the reference by 0.0137,
@@ -176,6 +223,7 @@ Tests that fail (they run in every `make test` and are listed in `dv/known_failu
 
 - `top_hyst_to_deadbeat`, `top_deadbeat_step` and `top_deadbeat_osr_period`, on both simulators, as
   above.
+- `dp_obs_length`, `top_sl_load` and `top_sl_deadbeat_step`, on both simulators, as above.
 
 Weaknesses found and left:
 
@@ -188,18 +236,26 @@ Weaknesses found and left:
   the trip, re-arm and resolver fault tests, angle, cordic, the resolver unit tests), and `make synth`
   and `make pnr` ran on the final RTL.
 
-- A DC-level fault of a resolver is judged at negative peaks only, so its fault level falls after the
-  next positive-peak update while the fault lasts, and a re-arm in that half period releases the axis,
-  which trips again at the next negative peak (two trips for one open winding in a probe of
-  `top_res_faults`). No job is issued meanwhile, because the resolver is not valid, so the gates stay
-  all-off.
+- The observer's catch of a spinning rotor needs a VALID_COUNT of the slot that covers the
+  convergence after a fresh start: with 8 updates a slot started on a rotor at -400 Hz electrical
+  tracked a speed of the wrong sign, earned VALID and handed over half a turn off, then returned to
+  FORCED five samples later. The tests use 24. Without MAG_MIN a barely turning rotor winds the
+  tracking loop up. On the testbench's plant the observer loses the rotor below about 120 Hz
+  electrical (a back EMF of about 0.08 per unit) while it decelerates, probably from the
+  uncompensated dead time in the measured voltage, which was not confirmed; the tests set LOW and
+  HANDOVER above that.
+- In `top_sl_catch` the current is below 0.1 per unit from 50 samples after the handover. Before the
+  handover, under the forced angle with zero references and speed feedforward from the forced speed,
+  it reaches 0.38 per unit while the controller takes up the back EMF. The plan's target does not say
+  from when it counts.
+- The tracking of a resolver can wait behind observer entries, because the queue serves in arrival
+  order: every update still comes within 218 cycles under the host's lending rules (six sources at
+  most), but no longer within the 196 cycles that hold while no observer entry waits.
 - The deadbeat iq step depends on the rotor angle: in a probe at electrical angle 0.84 turn the
   resolver axis reached 3.03% at the third sample and an encoder axis at the same angle 2.46%, against
   1.26% and 1.16% at the tests' angles. It is the switching ripple of the known issue above, not the
   resolver, whose frame error at the jobs was 0.009 electrical degree.
 - At most two axes lend, so at most four resolvers exist, and each is tied to the pair of its lender.
-  Whether a peak that came before a resolver turned on, with its stamp after the turn-on, gives a mark
-  is not specified; no test depends on it.
 - Mutant M69 of the bank's lending is waived: only a change of the lending while the axis keeps
   running tells it apart, which the host refuses, but the bank's own ports allow it.
 
