@@ -4140,7 +4140,12 @@ that ``en_dp`` is high in the cycle after ``dp_request`` or ``dp_busy``, that th
 ``en_dp`` are low from the second cycle of PARKED on (unless a reset was asserted in the previous
 cycle), that ``en_cap`` is low from the second cycle of ``parked`` on (with the same exception), that
 ``parked`` implies ``park_stop``, and that
-``evt_parked`` pulses only on the entry to PARKED.
+``evt_parked`` pulses only on the entry to PARKED. It also states that ``en_res`` is high in the cycle
+after a cycle with an enabled sensorless axis outside park, and low in a cycle without a reset when
+the previous cycle had no reset, no resolver on, ``res_busy`` low and no enabled sensorless axis
+outside park. A cycle counts as a reset cycle when ``rst_ni`` or ``presetn_i`` is low at the clock
+edge that ends it, so a reset of a single cycle that is released at that edge is excused like a
+longer one. The park properties treat the reset cycle in the same way.
 
 Capture buffer
 ==============
@@ -5431,6 +5436,21 @@ the reset, and an active axis shows SL_FORCED, after a restart, from the second,
 ``evt_sl_mode`` pulse in that cycle. ``angle.valid`` is therefore low from the first clock edge of
 the reset to the end of the first cycle after it. A host reset clears SENSORLESS and the enables,
 so every axis goes to SL_OFF in the cycle after.
+
+Gains
+-----
+
+Leaving the saliency term and the turn aside, the errors of i_hat and e_hat follow the matrix
+[[(1 - G1)(1 - b), -(1 - G1) a], [G2 (1 - b), 1 - G2 a]] with a = Ts / Ld and b = R Ts / Ld. A double
+error pole at z (0 < z < 1) is placed by G1 = 1 - z^2 / (1 - b) and G2 = (1 - z)^2 / a. The tracking
+loop of an observer slot updates once per sample interval of N cycles, and a double pole at z_t is
+placed by KP = 1 - z_t^2 and KI = (1 - z_t)^2 x 2^8 / N, each written as MANT / 2^(16 + SHIFT).
+
+MAG_MIN of an observer slot should lie above the EMF that the observer reports for a rotor that
+barely turns, so that the slot restarts instead of tracking it, and LOW above the speed at which the
+EMF reaches MAG_MIN. After a fresh start the convergence of e_hat turns its angle faster than a slow
+rotor does, so a slot that starts on a turning rotor can briefly track a speed of the wrong sign.
+VALID_COUNT must cover that transient before a handover is allowed.
 
 Power
 -----
