@@ -185,7 +185,17 @@ def take_build_slot(path):
         time.sleep(5)
 
 
-def build_verilator(key, test, build, timeout, jobs, niceness):
+def coverage_config(build):
+    """Keep line coverage to the design. The report counts no testbench or checker line, and
+    their points made the builds longer. Cover properties are still counted in every file."""
+    path = build / "coverage.vlt"
+    path.write_text("`verilator_config\n"
+                    + "".join(f'coverage_off -file "{pattern}"\n'
+                              for pattern in ("dv/*", "*_checker.sv", "*_bind.sv")))
+    return path
+
+
+def build_verilator(key, test, build, timeout, jobs, niceness, coverage, optimize):
     mdir = build / f"vl_{key}"
     model = f"V{test['top']}"
     # Verilation and the C++ compile run apart, so that the memory of the first is free before
@@ -198,9 +208,15 @@ def build_verilator(key, test, build, timeout, jobs, niceness):
         "-f", test["flist"], "--top-module", test["top"], "-Mdir", str(mdir),
         *test["c_files"],
     ]
-    if os.environ.get("COVERAGE"):
-        verilate += ["--coverage-line", "--coverage-user"]
-    compile_model = ["make", "-C", str(mdir), "-f", f"{model}.mk", "-j", str(jobs), model]
+    if coverage:
+        verilate += ["--coverage-line", "--coverage-user", str(coverage)]
+    # The fast path at -O1 compiled in 12 to 31% less time than at the default -Os and ran as
+    # fast or faster. A model whose runs are short compiles without optimization, in less than
+    # half the time, and runs several times slower. The slow path keeps the default of no
+    # optimization.
+    levels = ["OPT_FAST=-O1"] if optimize else ["OPT_FAST=-O0", "OPT_GLOBAL=-O0"]
+    compile_model = ["make", "-C", str(mdir), "-f", f"{model}.mk", "-j", str(jobs), *levels,
+                     model]
     log = build / f"vl_build_{key}.log"
     # runs that share a machine can take turns at the build, which needs several gigabytes
     lock_path = os.environ.get("VERILATOR_BUILD_LOCK")
@@ -278,6 +294,7 @@ def main():
     # as its runs together
     expected_times = read_times(ROOT / options.times)
     measured = {}
+    coverage = coverage_config(build) if os.environ.get("COVERAGE") else None
 
     def weight(key, default=30.0):
         return expected_times.get(key, default)
@@ -300,11 +317,16 @@ def main():
                 builds[key][1] = max(builds[key][1], run)
                 builds[key][2] += run
 
-        # The build that ends last decides when the whole run ends. It takes every job and keeps
-        # the normal priority, as do its runs, and every other task runs at a lower one.
+        # The build with the most work behind it, its own and its runs', decides when the whole
+        # run ends. It takes every job and keeps the normal priority, as do its runs, and every
+        # other task runs at a lower one. The table holds wall times, in which the builds that
+        # this one starved looked nearly as long as this one although they took about a tenth of
+        # its processor time, so the build and its longest run alone could pick the wrong one.
         chains = {key: weight(f"build:{key}", total) + longest
                   for key, (test, longest, total) in builds.items()}
-        critical = max(chains, key=chains.get) if chains else None
+        work = {key: weight(f"build:{key}", total) + total
+                for key, (test, longest, total) in builds.items()}
+        critical = max(work, key=work.get) if work else None
 
         def niceness(key=None):
             return 0 if critical is None or key == critical else options.nice
@@ -312,8 +334,11 @@ def main():
         build_futures = {}
         for key, (test, longest, total) in builds.items():
             jobs = max(4, options.jobs) if key == critical else max(2, min(4, options.jobs // 2))
+            # runs that take less than a twentieth of the build's time do not repay optimization
+            optimize = total * 20 >= weight(f"build:{key}", total)
             future = pool.submit(chains[key], timed, measured, f"build:{key}", build_verilator,
-                                 key, test, build, options.build_timeout, jobs, niceness(key))
+                                 key, test, build, options.build_timeout, jobs, niceness(key),
+                                 coverage, optimize)
             build_futures[future] = key
         futures = {}
         for test in tests:
