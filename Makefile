@@ -60,7 +60,7 @@ clean:
 
 .PHONY: mutants
 mutants:
-	python3 dv/mutants/run.py --jobs $(JOBS) $(if $(UNITS),--units $(UNITS))
+	python3 dv/mutants/run.py --build $(BUILD)/mutants --jobs $(JOBS) $(if $(UNITS),--units $(UNITS))
 
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_RUNS := sched-safety sched-pick sched-progress cordic-queue prot-gates pm-enables cap-safety hyst-limits rdc-service

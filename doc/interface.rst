@@ -4649,7 +4649,11 @@ the last used stamp stays. A settled sample is an update:
 * The vectoring CORDIC gives psi = atan2(S, C) as an unsigned fraction of a turn, within 2^-19 turn
   when M >= 2^12, and the magnitude M = sqrt(S^2 + C^2) within 2^-12 of M plus 4.
 * Prediction. With dt the cycles from the last used stamp to this stamp (saturating at 2^24 - 1),
-  theta_p = theta + floor(omega x dt / 2^8) mod 2^32.
+  theta_p = theta + floor(omega x dt / 2^8) mod 2^32. The unit checks one source per cycle in turn,
+  source s in every cycle c after a core reset with c mod 12 = s (c = 0 in the first cycle after the
+  reset), and marks it stale when its last used stamp lies 2^24 cycles or more before cycle c. The
+  next update of a stale source takes dt = 2^24 - 1, also when its own stamp lies less than 2^24
+  cycles after the last used stamp.
 * Error. e = psi - theta_p, taken as a signed 32-bit number (mod 2^32).
 * Correction. theta' = theta_p + floor(e x KP_MANT / 2^(16 + KP_SHIFT)) mod 2^32 and
   omega' = omega + floor(e x KI_MANT / 2^(16 + KI_SHIFT)), saturated to -(2^31 - 1)..2^31 - 1.

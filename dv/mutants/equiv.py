@@ -15,7 +15,7 @@ MOVE_LIMIT = 40
 HERE = pathlib.Path(__file__).resolve().parent
 
 READ = """[{side}]
-read_slang --allow-toplevel-iface-ports --top {top} {files}
+read_slang --allow-toplevel-iface-ports --top {top}{overrides} {files}
 prep -top {top}
 memory_map
 opt_clean
@@ -81,6 +81,9 @@ def main():
         if not line.strip() or line.startswith("#"):
             continue
         ident, top, flist = line.split()[:3]
+        # a top written as module:NAME=VALUE,... is proved with those parameters
+        top, _, settings = top.partition(":")
+        overrides = "".join(f" -G {setting}" for setting in settings.split(",") if setting)
         if only and ident not in only:
             continue
         _, _, _, name, number, old, new, _ = rows[ident]
@@ -94,9 +97,9 @@ def main():
         rules = HERE / f"{ident}.eqy"
         config = work / f"{ident}.eqy"
         config.write_text(
-            READ.format(side="gold", top=top,
+            READ.format(side="gold", top=top, overrides=overrides,
                         files=" ".join(str(ROOT / entry) for entry in common + files)) +
-            READ.format(side="gate", top=top,
+            READ.format(side="gate", top=top, overrides=overrides,
                         files=" ".join([str(ROOT / entry) for entry in common] + gate_files)) +
             COLLECT + (rules.read_text() + "\n" if rules.exists() else "") +
             STRATEGY.format(depth=args.depth, timeout=args.timeout))

@@ -62,12 +62,16 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--units", default="")
+    parser.add_argument("--only", default="", help="mutant ids, separated by commas")
     options = parser.parse_args()
 
     rows = [line.split("\t") for line in TABLE.read_text().splitlines()[1:] if line.strip()]
     if options.units:
         units = options.units.split(",")
         rows = [row for row in rows if row[1] in units]
+    if options.only:
+        wanted = options.only.split(",")
+        rows = [row for row in rows if row[0] in wanted]
     waived = set()
     if WAIVED.exists():
         waived = {line.split()[0] for line in WAIVED.read_text().splitlines()
