@@ -749,3 +749,67 @@ with PSLVERR whose setup cycle breaks the named rule of the specification.
      - ``top_sl_refusals``, ``top_sl_resets``
      - ``cover_sls_refuse_enable``, ``cover_sls_refuse_res_source``, ``cover_sls_refuse_lend``,
        ``cover_sls_refuse_async``, ``cover_sls_refuse_commit``, ``cover_sls_refuse_order``
+
+Sensorless observer in its units and in the closed loop
+=======================================================
+
+The observer arithmetic is checked in the datapath's testbench against the double-precision model of
+the specification's observer steps, the observer slots in ``tb_rdc`` against its model of the
+tracking arithmetic and service, and the mode machine in ``tb_angle`` against a cycle model of the
+sensorless source. The closed-loop rows run the top-level testbench on a salient plant (Ld 0.3, Lq
+0.45, flux 0.9 per unit) under load, and measure the electrical angle error of each job's Park angle
+against the rotor at the job's window centre.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 40 25 25
+
+   * - Row
+     - Feature or case
+     - Tests
+     - Cover point or proof
+   * - SLU-1
+     - Observer states and entry within 2 LSB of the model over 10,000 random jobs per law, with
+       fresh starts, re-seeds, hold jobs and plain jobs that leave the states alone; the entry six
+       cycles after ``done`` with its age; the job lengths with and without the observer.
+     - ``dp_obs_pi``, ``dp_obs_deadbeat``, ``dp_obs_hyst``, ``dp_obs_length``
+     - ``cover_sls_job_fresh``, ``cover_sls_job_reseed``
+   * - SLU-2
+     - Observer slots: entries alone and beside resolver samples, a full queue of eight, the
+       replacement of a waiting entry, ``obs_run`` low dropping and clearing a slot, checks that only
+       restart acquisition, 10,000 random observer updates within 2 LSB, the stale check at its
+       boundary; the DC-level hold and the first mark of a resolver.
+     - ``rdc_obs_alone``, ``rdc_obs_mixed``, ``rdc_obs_replace``, ``rdc_obs_run``,
+       ``rdc_obs_checks``, ``rdc_obs_random``, ``rdc_stale_dt``, ``rdc_dc_hold``,
+       ``rdc_first_mark``
+     - ``make formal-rdc-service`` (service of eight sources), ``cover_sls_slot_update``
+   * - SLU-3
+     - Mode machine: alignment and ramp with both signs of target, handover with its offset and
+       step, return below the low speed in both directions, loss and start time-out with one
+       position-sensor pulse each, re-arm, disable, park and core reset, events and status words.
+     - ``angle_sl_align``, ``angle_sl_handover``, ``angle_sl_low``, ``angle_sl_lost``,
+       ``angle_sl_rearm``, ``angle_sl_events``, ``angle_sl_random``, ``top_sl_mode_model``
+     - ``cover_sls_handover``, ``cover_sls_observer_forced``, ``cover_sls_lost_timeout``,
+       ``cover_sls_lost_loss``
+   * - SLU-4
+     - Gate skips outside the missed-deadline run, the observer fields of a job, observer on-times
+       between carrier points against an independent count, gates all-off while the angle is not
+       valid, the resolver domain enabled for sensorless axes.
+     - ``sched``, ``pwm``, ``pm``
+     - ``make formal-sched-safety`` (gate-skip properties), ``make formal-pm-enables``
+   * - SLU-5
+     - Angle error at constant speed from the handover speed to a back EMF of 0.45 per unit in both
+       directions, with matched parameters and with R 20% high and Ld, Lq 10% low; speed within 1%.
+     - ``top_sl_track``, ``top_sl_mismatch``
+     - ``cover_sls_slot_valid``
+   * - SLU-6
+     - Deadbeat and PI steps on a sensorless axis at a back EMF of 0.3 per unit in the plant's frame.
+     - ``top_sl_deadbeat_step``, ``top_sl_pi_step``
+     - ``cover_sls_mode_observer``
+   * - SLU-7
+     - Start from standstill under load through the handover, the catch of a spinning rotor in both
+       directions with zero references, run, stop and reverse through FORCED, a blocked start and a
+       loss at speed with one cause each and the restart after a re-arm.
+     - ``top_sl_start``, ``top_sl_catch``, ``top_sl_reverse``, ``top_sl_blocked``, ``top_sl_loss``
+     - ``cover_sls_handover``, ``cover_sls_lost_timeout``, ``cover_sls_lost_loss``,
+       ``cover_sls_lost_forced``
