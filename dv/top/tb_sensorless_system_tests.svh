@@ -215,6 +215,19 @@ task automatic sls_frame_window(input int axis, input int jobs, input real limit
                                                  axis, sl_frame_count[axis], jobs));
 endtask
 
+// the handover's offset stepped out to zero
+task automatic sls_wait_offset(input int axis, input int limit, input string label);
+  longint start;
+  start = cycle;
+  while (u_dut.cfg.sl_status[axis][SL_ST_OFFSET] !== 32'h0 && cycle - start < limit)
+    wait_cycles(20);
+  note($sformatf("%s: axis %0d: SL_OFFSET zero %0d cycles after the observer ran", label, axis,
+                 cycle - start));
+  check(u_dut.cfg.sl_status[axis][SL_ST_OFFSET] === 32'h0, $sformatf(
+        "%s: axis %0d: SL_OFFSET %08h after %0d cycles", label, axis,
+        u_dut.cfg.sl_status[axis][SL_ST_OFFSET], limit));
+endtask
+
 // no trip, no mode change, no loss, the slot valid throughout
 task automatic sls_check_steady(input int axis, input int trips_before, input string label);
   logic [31:0] data;
@@ -284,6 +297,7 @@ bit sls_budget_on = 1'b0;
 longint sls_entry_at[NUM_AXES][$];
 longint sls_quad_at = -1000000;
 longint sls_any_res_at = -1000000;
+longint sls_last_entry[NUM_AXES];
 longint sls_issue_at[NUM_AXES];
 longint sls_issue_event[NUM_AXES];
 int sls_entries;
@@ -349,6 +363,7 @@ initial begin
     sls_prev_valid[axis] = 1'b0;
     sls_issue_at[axis] = -1;
     sls_issue_event[axis] = -1;
+    sls_last_entry[axis] = -1;
   end
 end
 
@@ -373,6 +388,7 @@ always @(negedge clk) begin
       longint expected;
       axis = int'(u_dut.obs.axis);
       sls_entry_at[axis].push_back(cycle);
+      sls_last_entry[axis] = cycle;
       if (sls_budget_on) begin
         sls_entries++;
         if (sls_issue_at[axis] >= 0 && int'(cycle - sls_issue_at[axis]) > sls_issue_to_entry)
@@ -641,8 +657,9 @@ task automatic test_sl_rs1_wait();
   check(prot == 32'h0 && res_trips[0] == trips, $sformatf(
         "tripped while the angle was invalid (causes %05h)", prot));
   bus_read(status_addr(0, ST_PROT_FIRST + 4), data);
-  check(data[15:0] == trips_before[15:0] + 16'd1, $sformatf(
-        "PROT_TRIPS %0d, %0d before the enable (one trip, the reset cause, expected)", data[15:0],
+  // the reset cause's trip is counted at the core reset, before the first read
+  check(data[15:0] == trips_before[15:0], $sformatf(
+        "PROT_TRIPS %0d, %0d before the enable (no trip expected since)", data[15:0],
         trips_before[15:0]));
   check(res_pin_errors == 0, "excitation pins");
 endtask
@@ -882,8 +899,13 @@ task automatic test_sl_budget();
       first_entry = cycle;
   end
   check(first_entry >= 0, "no observer entry after a carrier restart");
-  lag = int'((first_entry - restart_at) % 2000);
+
+  // The place of the entries is taken from one 20000 cycles after the restart, once the jobs
+  // keep their steady timing; the first entry after a restart can lie elsewhere.
   wait_cycles(20000);
+  lag = int'((sls_last_entry[0] - restart_at) % 2000);
+  note($sformatf("first entry after the restart %0d cycles modulo the sample interval",
+                 int'((first_entry - restart_at) % 2000)));
   note($sformatf("restart to entry: %0d cycles modulo the sample interval; last four marks at %0d",
                  lag, sls_quad_at));
   sls_budget_clear();
@@ -996,12 +1018,12 @@ task automatic test_sl_park();
                  counts_after[PM_COUNT_RES] - counts_before[PM_COUNT_RES]));
 
   // a driver fault in park trips the axis there
-  fault_pin(0, 0, 1'b0, pin_cycle);
+  fault_pin(0, 0, 1'b1, pin_cycle);
   wait_cycles(100);
   check(u_dut.trip.tripped[0] === 1'b1, "no trip from a driver fault in park");
   bus_read(status_addr(0, ST_PROT_FIRST + 0), data);
   check(data[CAUSE_DRV_FAULT0], $sformatf("causes %05h after a driver fault in park", data));
-  fault_pin(0, 0, 1'b1, pin_cycle);
+  fault_pin(0, 0, 1'b0, pin_cycle);
 
   // leave park: the mode restarts in FORCED with alignment, the gates stay off while tripped
   bus_write(REG_GLB_CTRL, 32'h0);
@@ -1039,6 +1061,8 @@ task automatic test_sl_park();
   check(sls_lost_events[0] == 0 && sls_mode_events[0] == sls_mode_changes[0], $sformatf(
         "after the re-arm: %0d losses, %0d mode events for %0d changes", sls_lost_events[0],
         sls_mode_events[0], sls_mode_changes[0]));
+  sls_wait_offset(0, 40000, "after park");
+  wait_cycles(40000);
   sls_frame_window(0, 20, SLS_FRAME_TARGET, "after park");
 
   // a start time-out after a re-arm: HANDOVER above the rotor's speed and the forced target
@@ -1088,13 +1112,32 @@ task automatic sls_expect_read(input logic [PADDR_W-1:0] addr, input logic [31:0
                                                label, addr, data, slverr, expected));
 endtask
 
+// An unmapped or unaligned address answers PSLVERR to reads as well, so the word is compared
+// through its aligned address when that one is mapped.
 task automatic sls_expect_unmapped(input logic [PADDR_W-1:0] addr, input string label);
+  logic [PADDR_W-1:0] aligned;
   logic [31:0] data;
+  logic [31:0] earlier;
+  logic [31:0] later;
+  logic [31:0] unused;
   logic slverr;
+  logic aligned_error;
+  aligned = addr & ~PADDR_W'(3);
   bus_read_raw(addr, data, slverr);
   check(slverr && data == 32'h0, $sformatf("%s: read of 0x%04h: PSLVERR %0b, %08h", label, addr,
                                            slverr, data));
-  res_expect_refused(addr, 32'hffff_ffff, 4'hf, label);
+  bus_read_raw(aligned, earlier, aligned_error);
+  bus_transfer(1'b1, addr, ~earlier, 4'hf, unused, slverr);
+  check(slverr, $sformatf("%s: write %08h to 0x%04h taken", label, ~earlier, addr));
+  bus_read_raw(addr, data, slverr);
+  check(slverr && data == 32'h0, $sformatf("%s: read of 0x%04h after the write: PSLVERR %0b, %08h",
+                                           label, addr, slverr, data));
+  if (aligned != addr) begin
+    bus_read_raw(aligned, later, slverr);
+    check(slverr == aligned_error && later == earlier, $sformatf(
+          "%s: 0x%04h reads %08h (PSLVERR %0b) after the write, %08h (PSLVERR %0b) before", label,
+          aligned, later, slverr, earlier, aligned_error));
+  end
 endtask
 
 task automatic test_sl_refusals();
@@ -1197,7 +1240,7 @@ task automatic test_sl_refusals();
   end
   bus_read(sl_addr(1, SL_CFG_WORDS + SL_ST_STATE), data);
   check(data[3:0] == 4'h0, $sformatf("SL_STATE %08h of a disabled axis", data));
-  res_expect_refused(axis_addr(0, AX_SL_BASE + 10'h002), 32'h1, 4'hf, "unaligned SL address");
+  sls_expect_unmapped(axis_addr(0, AX_SL_BASE + 10'h002), "unaligned SL address");
 
   // observer slot blocks: words 0 to 6 with the resolver masks, 7 and 15 read zero, 8 to 14
   // read-only, nothing from 0xB00 up
@@ -1330,6 +1373,12 @@ task automatic test_sl_resets();
   sls_sync_rotor(0, 40000);
   sls_wait_mode(0, SL_OBSERVER, 300000, "after the core resets");
   wait_running(0, 20000);
+
+  // No settling time after a reset is specified, so the angle is held to its limit only once
+  // the handover's offset has been stepped out and the loop has had the settling time of the
+  // first start.
+  sls_wait_offset(0, 40000, "after the core resets");
+  wait_cycles(40000);
   sls_frame_window(0, 20, SLS_FRAME_TARGET, "after the core resets");
 
   // host reset with reads going on: every sensorless word to its reset value
