@@ -5431,6 +5431,11 @@ scheduler issues no job and the gates are all-off, whether or not the cause is e
 ``cfg.evt_sl_mode[n]`` pulses in the first cycle of every new mode. A re-arm in SL_FORCED changes
 no mode and gives no pulse, and the change to SL_OFF made by a core reset gives none either.
 
+The angle accuracy of a sensorless axis applies in steady operation in SL_OBSERVER, after the
+handover offset has been stepped to zero and the current loop has settled. No settling time is
+specified after an enable, a re-arm, a park exit or a core reset. During the handover and the offset
+step, the angle in use differs from the observer angle by at most SL_OFFSET.
+
 Reset
 ~~~~~
 
