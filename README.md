@@ -165,7 +165,7 @@ mutants beside the test list (with coverage data), and then the coverage report.
 | observer states and entry against double precision, 10,000 random jobs per law with fresh starts, re-seeds and hold jobs | within 2 LSB | largest error of the entry's EMF 0.78 LSB (PI), 0.33 (deadbeat), 0.34 (hysteresis reference); i_hat and i_prev 0.05 LSB, the worse of the two simulators | `make test` (dp_obs_pi, dp_obs_deadbeat, dp_obs_hyst) |
 | sensorless job over the same law's job with a sensor | at most 4 cycles (budget) | PI +28, deadbeat +35, hysteresis reference +29 cycles; +37, +44 and +40 with a re-seed (see known issues) | `make test` (dp_obs_length) |
 | observer slot angle and speed against double precision, 10,000 random observer updates | within 2 LSB | angle 0.020, psi 0.020 LSB of 2^-16 turn, speed 0.310 LSB of 2^-32 turn per cycle | `make test` (rdc_obs_random) |
-| observer entry to the angle unit holding the new angle, alone / with resolver samples waiting | 48 / 200 cycles (budget), before the next sample event | 37 cycles (update after 33) / 130 cycles (update after 126), at least 1,694 cycles before the next sample event; an entry arriving with four resolver samples in the unit test 157 cycles to the update | `make test` (top_sl_budget, rdc_obs_mixed) |
+| observer entry to the angle unit holding the new angle, alone / arriving with four resolver samples | 48 / 200 cycles (budget), before the next sample event | 37 cycles (update after 33) / 161 cycles (update after 157), at least 1,694 cycles before the next sample event | `make test` (top_sl_budget) |
 | electrical angle error at constant speed on the salient plant under load (Ld 0.3, Lq 0.45 per unit), both directions | 2 degrees at a back EMF of 0.2 per unit and above, 5 at the handover speed, speed within 1% | worst 0.37 degree at 0.2 and 0.13 at 0.45 per unit, 1.02 at the handover speed (0.1 per unit); mean speed within 0.27% | `make test` (top_sl_track) |
 | the same with R 20% high and Ld, Lq 10% low in the parameter set | within 5 degrees, no loss | worst 2.28 degrees (at the handover speed), 0.79 at 0.2 per unit; no loss | `make test` (top_sl_mismatch) |
 | deadbeat iq step on a sensorless axis at a back EMF of 0.3 per unit, in the plant's frame | within 2% in two samples | 2.50% and 2.70% at the second and third samples, within 1.32% from the fourth (see known issues) | `make test` (top_sl_deadbeat_step) |
