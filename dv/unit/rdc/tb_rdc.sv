@@ -404,6 +404,7 @@ module tb_rdc;
   int obs_lone_count;
   int obs_five_max;
   int obs_five_count;
+  int full_queue_count;
   sid_word_t emf_word[NUM_OBS];
 
   // figures and counters
@@ -2463,6 +2464,125 @@ module tb_rdc;
     $display(
         "rdc_obs_mixed: largest latency %0d cycles (limit %0d), lone observer %0d, last of four resolvers %0d",
         latency_max, QUEUE_LIMIT, obs_lone_max, four_latency_max);
+
+    // Four observer entries within the first job of four coincident resolver samples leave seven
+    // entries waiting, so the last one takes the seventh place of the queue.
+    for (int r = 0; r < 4; r++) tb_set_shadow[r] = set_word(64, 1000);
+    commit_set(20000);
+    for (int k = 0; k < 8; k++) begin
+      int waiting;
+      wait_burst(at);
+      for (int s = 0; s < NUM_OBS; s++) when_planned(s, at + 2 + 3 * s + k % 3);
+      wait_cycles(at - cycle + 16);
+      waiting = 0;
+      foreach (queue[i]) if (!queue[i].started && queue[i].drop < 0) waiting++;
+      if (waiting == 7) full_queue_count++;
+      else fail($sformatf("bench: %0d entries waiting behind the first job, not 7", waiting));
+      wait_cycles(400);
+    end
+    $display("rdc_obs_mixed: seven entries waiting in %0d bursts, largest latency %0d cycles",
+             full_queue_count, latency_max);
+  endtask
+
+  // The scan checks source s in every cycle c after the reset with c mod NUM_SRC = s, and a job
+  // loads the mark in its second cycle after the start. A job started in the cycle after the first
+  // check that finds the last used stamp 2^24 cycles old takes the saturated dt, one started two
+  // cycles before that check takes the stamp difference. Slots 0, 2 and 3 take the first case at
+  // different phases of the scan, slot 1 the second.
+  localparam longint STALE_AGE = longint'(1) << 24;
+  localparam int STALE_ENTRY_AGE = 5000;
+
+  task automatic test_stale_dt();
+    longint reset_cycle;
+    longint from;
+    longint check_at[NUM_OBS];
+    longint start_at[NUM_OBS];
+    longint last[NUM_OBS];
+    longint stamp[NUM_OBS];
+    longint expect_dt[NUM_OBS];
+    longint count_before[NUM_OBS];
+    longint compared_before;
+    bit saturated[NUM_OBS];
+    int order[NUM_OBS];
+
+    setup(20000, 20);
+    reset_cycle = cycle - 1;
+    tb_run = 4'b1111;
+    for (int k = 0; k < 12 * NUM_OBS; k++) begin
+      void'(plan_obs_after(k % NUM_OBS, cycle + 5, 200));
+      wait_cycles(300);
+    end
+    for (int s = 0; s < NUM_OBS; s++) begin
+      if (prev_obs_valid[s] !== 1'b1) fail($sformatf("slot %0d not VALID after 12 updates", s));
+    end
+
+    // check cycles, one job after the other
+    order = '{0, 1, 2, 3};
+    saturated = '{1'b1, 1'b0, 1'b1, 1'b1};
+    from = cycle + 500 + STALE_AGE;
+    foreach (order[i]) begin
+      int s;
+      int src;
+      s = order[i];
+      src = NUM_RES + s;
+      check_at[s] = from + (src - (from - reset_cycle) % NUM_SRC + NUM_SRC) % NUM_SRC;
+      start_at[s] = saturated[s] ? check_at[s] + 1 : check_at[s] - 2;
+      from = start_at[s] + JOB_CYCLES + 4;
+    end
+
+    // last used stamps exactly 2^24 cycles before the checks
+    foreach (order[i]) begin
+      int s;
+      s = order[i];
+      last[s] = check_at[s] - STALE_AGE;
+      wait_cycles(last[s] + 100 - cycle);
+      if (free_obs_cycle(cycle + 1) != cycle + 1) fail("bench: entry cycle taken");
+      obs_last_stamp[s] = last[s];
+      obs_last_plan[s]  = cycle + 1;
+      plan_obs(s, cycle + 1, int'(cycle + 1 - last[s]));
+    end
+
+    // entries of the boundary cases, a lone entry starts in the cycle after its arrival
+    wait_cycles(start_at[order[0]] - 200 - cycle);
+    compared_before = compared;
+    foreach (order[i]) begin
+      int s;
+      int src;
+      s = order[i];
+      src = NUM_RES + s;
+      if (last_update_cycle[src] < last[s] || st[src].last_stamp != last[s]) begin
+        fail($sformatf("bench: slot %0d did not take the stamp of cycle %0d", s, last[s]));
+      end
+      stamp[s] = start_at[s] - 1 - STALE_ENTRY_AGE;
+      expect_dt[s] = saturated[s] ? STALE_AGE - 1 : stamp[s] - last[s];
+      if (stamp[s] - last[s] >= STALE_AGE - 1) fail("bench: stamp difference not below 2^24 - 1");
+      if (res_abs(real'(st[src].omega)) * real'(STALE_ENTRY_AGE) / 256.0 < 4.0 * RES_ANGLE_TOL) begin
+        fail($sformatf("bench: slot %0d too slow to tell the two dt apart", s));
+      end
+      if (free_obs_cycle(start_at[s] - 1) != start_at[s] - 1) fail("bench: entry cycle taken");
+      obs_last_stamp[s] = stamp[s];
+      obs_last_plan[s] = start_at[s] - 1;
+      plan_obs(s, start_at[s] - 1, STALE_ENTRY_AGE);
+      count_before[s] = upd_count[src];
+
+      // the model takes dt from its own last stamp
+      st[src].last_stamp = stamp[s] - expect_dt[s];
+    end
+    wait_cycles(from + 200 - cycle);
+
+    foreach (order[i]) begin
+      int s;
+      int src;
+      s = order[i];
+      src = NUM_RES + s;
+      $display(
+          "rdc_stale_dt: slot %0d checked in cycle %0d (%0d after the reset), job start %0d, stamp difference %0d, expected dt %0d",
+          s, check_at[s], check_at[s] - reset_cycle, start_at[s], stamp[s] - last[s],
+          last_dt[src]);
+      if (upd_count[src] != count_before[s] + 1) fail($sformatf("no update of slot %0d", s));
+      if (last_dt[src] != expect_dt[s]) fail($sformatf("slot %0d: model dt not set", s));
+    end
+    if (compared != compared_before + NUM_OBS) fail("an update of the boundary cases not judged");
   endtask
 
   task automatic when_planned(input int s, input longint at);
@@ -2876,6 +2996,7 @@ module tb_rdc;
     obs_lone_count = 0;
     obs_five_max = 0;
     obs_five_count = 0;
+    full_queue_count = 0;
     for (int s = 0; s < NUM_OBS; s++) begin
       obs_bits_seen[s] = '0;
       emf_word[s] = '0;
@@ -2921,6 +3042,7 @@ module tb_rdc;
     if (test_name == "rdc_track_random" || test_name == "rdc_obs_random") begin
       watchdog_limit = 60_000_000;
     end
+    if (test_name == "rdc_stale_dt") watchdog_limit = 20_000_000;
     void'($value$plusargs("watchdog=%d", watchdog_limit));
     setup(20000, 20);
 
@@ -2940,6 +3062,7 @@ module tb_rdc;
       "rdc_obs_run": test_obs_run();
       "rdc_obs_checks": test_obs_checks();
       "rdc_obs_random": test_obs_random();
+      "rdc_stale_dt": test_stale_dt();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_cycles(300);
