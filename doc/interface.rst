@@ -4653,7 +4653,10 @@ the last used stamp stays. A settled sample is an update:
   source s in every cycle c after a core reset with c mod 12 = s (c = 0 in the first cycle after the
   reset), and marks it stale when its last used stamp lies 2^24 cycles or more before cycle c. The
   next update of a stale source takes dt = 2^24 - 1, also when its own stamp lies less than 2^24
-  cycles after the last used stamp.
+  cycles after the last used stamp. The mark is read when the job loads the tracking state of its
+  source, two cycles after the job starts, so the check in cycle c sets dt = 2^24 - 1 for a job of
+  that source that starts in cycle c - 1 or later. An update clears the mark, also when a check
+  marks the source while its job is running.
 * Error. e = psi - theta_p, taken as a signed 32-bit number (mod 2^32).
 * Correction. theta' = theta_p + floor(e x KP_MANT / 2^(16 + KP_SHIFT)) mod 2^32 and
   omega' = omega + floor(e x KI_MANT / 2^(16 + KI_SHIFT)), saturated to -(2^31 - 1)..2^31 - 1.
