@@ -16,20 +16,22 @@ module sid_dp_bank
 
   localparam int BANKS = 2 * NUM_AXES;
 
-  // one flop array per bank, each word with its own enable, so that the file is never taken
-  // for a memory, whose size synthesis limits
-  sid_coef_words_t bank_q[BANKS];
+  // packed, with an enable per word, so that the file is never taken for a memory, whose size
+  // synthesis limits
+  logic [BANKS-1:0][COEF_WORDS-1:0][WIDE_W-1:0] bank_q;
   logic [AXIS_W:0] index;
 
   assign index = {axis_i, bank_i};
 
-  for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    for (genvar w = 0; w < COEF_WORDS; w++) begin : g_word
-      always_ff @(posedge clk_i) begin
-        if (!rst_ni) begin
-          bank_q[b][w] <= '0;
-        end else if (write_i && index == (AXIS_W + 1)'(b) && word_i == BANK_INDEX_W'(w)) begin
-          bank_q[b][w] <= data_i;
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      bank_q <= '0;
+    end else begin
+      for (int b = 0; b < BANKS; b++) begin
+        for (int w = 0; w < COEF_WORDS; w++) begin
+          if (write_i && index == (AXIS_W + 1)'(b) && word_i == BANK_INDEX_W'(w)) begin
+            bank_q[b][w] <= data_i;
+          end
         end
       end
     end
