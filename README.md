@@ -183,7 +183,7 @@ mutants beside the test list (with coverage data), and then the coverage report.
 | control outputs after a reset from an unknown state | known within the specification's bound (one edge) | gate_o, sd_clk_o, pready_o, pslverr_o, irq_o, res_exc_o and res_exc_en_o known from the first reset edge | `make pnr` (pnr-gate-reset) |
 | equivalence of the synthesized and routed netlists with the RTL | proved | both proved equivalent (macros compared at their pins) | `make pnr` (pnr-equiv-synth, pnr-equiv-route) |
 | line and branch coverage of the RTL over every test on Verilator, and the test plan's cover points | 90%, every point hit | 99.2% of lines and 98.6% of branches with 61 exclusions; all 108 cover points hit (three of them under their former names, see below) | `make coverage-report` |
-| mutants | every one caught or proved equivalent, at most two waived | 65 of 75 caught, 8 proved equivalent by eqy (M31, M36, M42, M54, M57, M60, M65, M70), 2 waived (M03, M69) | `make mutants`, `make mutants-equiv` |
+| mutants | every one caught or proved equivalent, at most two waived | 81 of 91 caught, 8 proved equivalent by eqy (M31, M36, M42, M54, M57, M60, M70, M95), 2 waived (M03, M69); M65 is no longer equivalent with the queue of eight and is caught (see known issues for the units not yet drawn) | `make mutants`, `make mutants-equiv` |
 | continuous integration on a clean clone | about half an hour | 49 minutes with an empty home directory on a machine that ran two layouts and other test runs beside it (test list 47, formal 18, mutants 26, lint 5 minutes); not yet timed on an idle machine | `bash .ci/run` |
 
 ## Known issues
@@ -248,6 +248,12 @@ Weaknesses found and left:
   handover, under the forced angle with zero references and speed feedforward from the forced speed,
   it reaches 0.38 per unit while the controller takes up the back EMF. The plan's target does not say
   from when it counts.
+- Mutants were drawn for the lines that the sensorless feature added to the host, the angle unit and
+  the resolver unit (M83 to M98), not yet for its lines in the datapath, the scheduler, the
+  modulator and the power manager.
+- `make elab` warns of ten reads of arrays of 12 or 18 entries (the resolver unit's sources, the
+  coefficient bank) by indices that could pass their end, where simulation gives x and a netlist any
+  value. The design never drives those indices past the end, but the reads are not guarded.
 - The tracking of a resolver can wait behind observer entries, because the queue serves in arrival
   order: every update still comes within 218 cycles under the host's lending rules (six sources at
   most), but no longer within the 196 cycles that hold while no observer entry waits.
