@@ -487,7 +487,7 @@ who had only the requirements and the plan. E1 was found while the observer's te
      - Each job predicts the current at its sample from the states of the previous sample and the
        voltage between the two samples' window centres, then corrects with the measured current. The
        modulator measures the observer's on-times between those centres.
-     - ``dp_obs_pi``, ``dp_obs_deadbeat``, ``dp_obs_hyst`` (prediction from the interval's voltage), ``pwm`` (observer on-times between carrier points against an independent count, every sample mode, event delays shorter and longer than the interval), ``top_sl_deadbeat_step``
+     - ``dp_obs_pi``, ``dp_obs_deadbeat``, ``dp_obs_hyst`` (prediction from the interval's voltage), ``pwm`` (observer on-times between carrier points against an independent count, every sample mode, event delays shorter and longer than the interval), ``top_sl_deadbeat_step`` (a known failure at 2.50% and 2.70% of the step, the switching ripple of the deadbeat law)
    * - SL5
      - Step at sample 0 under deadbeat with a window of 400 cycles: the sinc3 output straddles the
        slope change at the vertex and reads the current off by about 0.2 window lengths times the
@@ -495,7 +495,7 @@ who had only the requirements and the plan. E1 was found while the observer's te
      - medium
      - The observer takes the sample corrected by the filter share, as the deadbeat law does. The 2%
        target stands on sensorless axes.
-     - ``dp_obs_pi`` and ``dp_obs_deadbeat`` (the corrected sample in the observer), ``top_sl_deadbeat_step``
+     - ``dp_obs_pi`` and ``dp_obs_deadbeat`` (the corrected sample in the observer), ``top_sl_deadbeat_step`` (a known failure: 2.50% and 2.70% at the second and third samples, the deadbeat law's switching ripple, with the angle in use within 0.14 degree)
    * - SL6
      - 20 kHz carrier sampled once, 955 Hz electrical: w T is 0.3 and an Euler turn I + w T J grows
        e_hat by 4.4% per sample, and with gains placed for double poles at 0.9 the error poles reach
