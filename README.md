@@ -177,8 +177,8 @@ mutants beside the test list (with coverage data), and then the coverage report.
 | law changes at speed and an OSR and a carrier-period change on a sensorless axis | slot stays valid, no trip | six law changes with the angle within 0.67 degree; after the OSR change 1.37 degrees at worst, after the period change 0.51; no VALID drop, no trip | `make test` (top_sl_law_change, top_sl_osr_period) |
 | four sensorless axes of deadbeat at 200 kHz staggered | 160 cycles, 25% datapath enable | 146 cycles on every axis, 32.40% (see known issues); two sensorless axes, a resolver axis and its lender 146 cycles, 22.26% | `make test` (top_sl_load) |
 | mode machine against its model over alignment, ramp, handover, return, reverse, loss and time-out | every sample event | 609 sample events, 11 mode changes, no mismatch | `make test` (top_sl_mode_model) |
-| clock at the slow corner | 2.5 ns | setup slack +11.5 ps (on the modulator's observer on-time counts), layout estimate met with 8.4 ps to spare; 379,426 cells, 52,349 um2 | `make synth` |
-| layout of the whole block, WC and BC corners at 2.5 ns | no negative slack, every net routed, no router DRC violation | setup slack +179.4 ps (WC) and +647.5 ps (BC), hold slack +24.9 ps (WC) and +3.9 ps (BC); 454,109 nets, none unrouted, 0 DRC violations; 441,362 cells and 4 macros, cell area 53,788 um2, macros 1,404 um2, die 299.7 x 299.7 um, utilization 63.2% | `make pnr` |
+| clock at the slow corner | 2.5 ns | setup slack +11.5 ps (on the modulator's observer on-time counts), layout estimate met with 8.4 ps to spare; 379,426 cells, 52,349 um2 (this run and the layout below were made before the coefficient banks were rewritten as one packed array of the same flops) | `make synth` |
+| layout of the whole block, WC and BC corners at 2.5 ns | no negative slack, every net routed, no router DRC violation | setup slack +146.9 ps (WC) and +604.4 ps (BC), hold slack +28.9 ps (WC) and +2.0 ps (BC); 544,262 nets, none unrouted, 0 DRC violations; 531,135 cells and 4 macros, cell area 64,112 um2, macros 1,404 um2, die 327.7 x 327.7 um, utilization 62.6% | `make pnr` |
 | synthesized netlist in the closed loop | one top-level test passes | top_pi_step passes with the netlist driving the pins and its outputs equal to the RTL's in every cycle | `make pnr` (pnr-gate-test) |
 | control outputs after a reset from an unknown state | known within the specification's bound (one edge) | gate_o, sd_clk_o, pready_o, pslverr_o, irq_o, res_exc_o and res_exc_en_o known from the first reset edge | `make pnr` (pnr-gate-reset) |
 | equivalence of the synthesized and routed netlists with the RTL | proved | both proved equivalent (macros compared at their pins) | `make pnr` (pnr-equiv-synth, pnr-equiv-route) |
