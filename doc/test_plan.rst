@@ -782,7 +782,8 @@ against the rotor at the job's window centre.
      - ``rdc_obs_alone``, ``rdc_obs_mixed``, ``rdc_obs_replace``, ``rdc_obs_run``,
        ``rdc_obs_checks``, ``rdc_obs_random``, ``rdc_stale_dt``, ``rdc_dc_hold``,
        ``rdc_first_mark``
-     - ``make formal-rdc-service`` (service of eight sources), ``cover_sls_slot_update``
+     - ``make formal-rdc-service`` (service of eight sources), ``cover_sls_slot_update``,
+       ``cover_rdc_obs_replaced``
    * - SLU-3
      - Mode machine: alignment and ramp with both signs of target, handover with its offset and
        step, return below the low speed in both directions, loss and start time-out with one

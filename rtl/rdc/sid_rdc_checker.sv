@@ -108,6 +108,7 @@ module sid_rdc_checker
       assert property (@(posedge clk_i) disable iff (!rst_ni) !replaced[r])
       else $error("resolver %0d: a sample took the place of another", r);
     end else begin : g_observer
+      cover_rdc_obs_replaced :
       cover property (@(posedge clk_i) disable iff (!rst_ni) replaced[r]);
     end
 

@@ -184,7 +184,7 @@ mutants beside the test list (with coverage data), and then the coverage report.
 | equivalence of the synthesized and routed netlists with the RTL | proved | both proved equivalent (macros compared at their pins) | `make pnr` (pnr-equiv-synth, pnr-equiv-route) |
 | line and branch coverage of the RTL over every test on Verilator, and the test plan's cover points | 90%, every point hit | 99.2% of lines and 98.6% of branches with 61 exclusions; all 108 cover points hit (three of them under their former names, see below) | `make coverage-report` |
 | mutants | every one caught or proved equivalent, at most two waived | 81 of 91 caught, 8 proved equivalent by eqy (M31, M36, M42, M54, M57, M60, M70, M95), 2 waived (M03, M69); M65 is no longer equivalent with the queue of eight and is caught (see known issues for the units not yet drawn) | `make mutants`, `make mutants-equiv` |
-| continuous integration on a clean clone | about half an hour | 49 minutes with an empty home directory on a machine that ran two layouts and other test runs beside it (test list 47, formal 18, mutants 26, lint 5 minutes); not yet timed on an idle machine | `bash .ci/run` |
+| continuous integration on a clean clone | about half an hour | 50.6 minutes (3,037 s) with an empty home directory, on a machine that ran a layout's equivalence and gate-level steps and other test runs beside it: test list 50, formal 15, mutants 23, lint 10 minutes; not timed on an idle machine, so still above the target | `bash .ci/run` |
 
 ## Known issues
 
@@ -227,14 +227,20 @@ Tests that fail (they run in every `make test` and are listed in `dv/known_failu
 
 Weaknesses found and left:
 
-- The last full run of `bash .ci/run` was on an earlier commit of this release. Its lint, elab,
-  formal and mutant steps passed. Its test list ended 304 passed, 4 failed: `top_driver_fault_trip`
-  and `top_windup_hold` on both simulators, which failed on a first fix of the re-arm pulse (review
-  G1) that stopped compares from loading during a trip and was then replaced. Its coverage report
-  failed only because three cover points of the bank were not in the test plan, since renamed and
-  listed. After those changes the affected tests were run again on both simulators (pwm, prot,
-  the trip, re-arm and resolver fault tests, angle, cordic, the resolver unit tests), and `make synth`
-  and `make pnr` ran on the final RTL.
+- The last full run of `bash .ci/run` was on an earlier commit of this work, the sensorless RTL as
+  it stands with its tests not yet corrected. Its lint, elab and formal steps passed. Its test list
+  ended 372 passed, 12 failed, all in tests corrected after it on both simulators: `rdc_stale_dt`
+  (its task was not yet committed), `top_sl_budget`, `top_sl_park`, `top_sl_refusals`,
+  `top_sl_resets` and `top_sl_rs1_wait` (faults of the tests, not of the design: a driver-fault
+  polarity, an unmapped-address read checked as a normal read, a trip counted before the enable,
+  settling after the handover, an entry lag taken too early). Its mutant step failed on M65 and M98,
+  which the corrected `rdc_obs_mixed` and `rdc_stale_dt` now kill, and its coverage report on one
+  unlabelled cover property of the resolver unit's checker, since labelled and planned. After those
+  changes the corrected tests were run again on both simulators and pass, the datapath tests after the
+  coefficient banks became one packed array, and the two mutants were run and killed. The CI run
+  builds its Verilator models with the fast path at -O1 (or without optimization where the runs are
+  short) and counts line coverage in the design files only; the run's line and branch coverage was
+  99.3% and 98.7%.
 
 - The observer's catch of a spinning rotor needs a VALID_COUNT of the slot that covers the
   convergence after a fresh start: with 8 updates a slot started on a rotor at -400 Hz electrical
