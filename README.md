@@ -128,7 +128,11 @@ The tools that run each step, and their versions, are listed in `tools/README.rs
 | `make pnr` | synthesis, layout of the whole block at both corners, equivalence of the synthesized and routed netlists with the RTL, a gate-level closed-loop test and a reset from an unknown state, and a check of the layout reports; outside continuous integration |
 
 `bash .ci/run` installs the Python packages the tests import (NumPy, SciPy), runs lint, elab, formal and
-mutants beside the test list (with coverage data), and then the coverage report.
+mutants beside the test list (with coverage data), and then the coverage report. The test list sets
+the length of the run: it builds one Verilator model per testbench and runs every test on both
+simulators, and the top-level model, whose runs start only after its build, gets every job and the
+normal priority. Models whose runs are short are compiled without C++ optimization and the others
+at -O1. Each step prints its duration, and the line before the tally gives the whole run.
 
 ## Measured results
 
