@@ -14,6 +14,7 @@ module sid_dp
 );
 
   localparam int SOURCES = 1 << SRC_W;
+  localparam logic [BANK_INDEX_W-1:0] LAST_WORD = BANK_INDEX_W'(COEF_WORDS - 1);
   localparam int REF_SHIFT = FRAC_W - (Q15_W - 1);
   localparam int ROUND_VALUE = 1 << (GUARD_W - 1);
   localparam sid_wide_t ONE_VALUE = 1 << FRAC_W;
@@ -558,8 +559,10 @@ module sid_dp
       end
       B_CONST: b_direct = const_coef(instr.b_index);
       B_COEF: begin
-        b_direct.mant = coef(bank_next[instr.b_index[BANK_INDEX_W-1:0]]).mant;
-        b_direct.exp  = coef(bank_next[instr.b_index[BANK_INDEX_W-1:0]]).exp;
+        if (instr.b_index[BANK_INDEX_W-1:0] <= LAST_WORD) begin
+          b_direct.mant = coef(bank_next[instr.b_index[BANK_INDEX_W-1:0]]).mant;
+          b_direct.exp  = coef(bank_next[instr.b_index[BANK_INDEX_W-1:0]]).exp;
+        end
       end
       B_TRIG_HI: begin
         b_direct.mant = b_value[WIDE_W-1-:OPERAND_W];

@@ -196,6 +196,10 @@ module sid_dp_checker
         $sampled(instr.dst)
     );
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   issue_op && instr.b_sel == B_COEF |-> instr.b_index < SRC_W'(COEF_WORDS))
+  else $error("coefficient word %0d past the bank", $sampled(instr.b_index));
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) !write_open)
   else $error("program finishes with a write outstanding");
 

@@ -15,6 +15,7 @@ module sid_rdc
   localparam int LAST_STEP = 30;
   localparam int STEP_W = $clog2(LAST_STEP + 1);
   localparam int DT_W = 24;
+  localparam logic [RDC_SRC_W-1:0] LAST_SRC = RDC_SRC_W'(NUM_SRC - 1);
 
   logic running;
   logic [31:0] time_now;
@@ -272,9 +273,9 @@ module sid_rdc
   // A stamp older than the dt range marks its source stale, so that a dt across a long run of
   // skips saturates instead of wrapping with the 32-bit time.
   logic [RDC_SRC_W-1:0] scan_q;
-  logic [31:0] scan_age;
+  logic scan_stale;
 
-  assign scan_age = time_now - last_stamp[scan_q];
+  assign scan_stale = (scan_q <= LAST_SRC) && (time_now - last_stamp[scan_q] >= (1 << DT_W));
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || (scan_q == RDC_SRC_W'(NUM_SRC - 1))) begin
@@ -286,7 +287,7 @@ module sid_rdc
 
   always_comb begin
     stale_set = '0;
-    stale_set[scan_q] = scan_age >= (1 << DT_W);
+    stale_set[scan_q] = scan_stale;
   end
 
   for (genvar r = 0; r < NUM_RES; r++) begin : g_slot
@@ -392,7 +393,8 @@ module sid_rdc
   // the source can turn off in the cycle of its serve pulse, which then gives no update
   assign source_on = {obs_run, cfg.res_on};
   assign serve_obs = serve_src >= RDC_SRC_W'(NUM_RES);
-  assign res.update_valid = serve_valid && serve_update && source_on[serve_src];
+  assign res.update_valid = serve_valid && serve_update &&
+      ((serve_src <= LAST_SRC) && source_on[serve_src]);
   assign res.update_obs = serve_obs;
   assign res.update_res = serve_obs ? RES_W'(serve_src - RDC_SRC_W'(NUM_RES)) : RES_W'(serve_src);
   assign res.update_angle = update_theta_q;

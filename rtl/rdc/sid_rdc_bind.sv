@@ -12,6 +12,8 @@ bind sid_rdc sid_rdc_checker #(
     .start_src(job_start_src),
     .serve_valid(serve_valid),
     .serve_src(serve_src),
+    .job_src(job_src),
+    .scan_src(scan_q),
     .update_valid(res.update_valid),
     .update_obs(res.update_obs),
     .update_res(res.update_res),

@@ -14,6 +14,8 @@ module sid_rdc_checker
     input logic [RDC_SRC_W-1:0] start_src,
     input logic serve_valid,
     input logic [RDC_SRC_W-1:0] serve_src,
+    input logic [RDC_SRC_W-1:0] job_src,
+    input logic [RDC_SRC_W-1:0] scan_src,
     input logic update_valid,
     input logic update_obs,
     input logic [RES_W-1:0] update_res,
@@ -139,6 +141,22 @@ module sid_rdc_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       update_valid |-> serve_valid && (update_obs == (serve_src >= RDC_SRC_W'(NUM_RES))))
   else $error("update without its serve pulse");
+
+  // source codes that index per-source state
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (queue_count != '0) |-> (start_src < RDC_SRC_W'(NUM_SRC)))
+  else $error("queue head of source %0d past the last source", $sampled(start_src));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_busy |-> (job_src < RDC_SRC_W'(NUM_SRC)))
+  else $error("job of source %0d past the last source", $sampled(job_src));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      serve_valid |-> (serve_src < RDC_SRC_W'(NUM_SRC)))
+  else $error("serve pulse of source %0d past the last source", $sampled(serve_src));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) scan_src < RDC_SRC_W'(NUM_SRC))
+  else $error("stale scan at source %0d past the last source", $sampled(scan_src));
 
   // queue room and power
   logic [COUNT_W+NUM_SRC-1:0] queue_next;

@@ -49,6 +49,7 @@ module sid_rdc_engine
 );
 
   localparam int DT_W = 24;
+  localparam logic [RDC_SRC_W-1:0] LAST_SRC = RDC_SRC_W'(NUM_SRC - 1);
   localparam int SUM_W = SAMPLE_W + 1;
   localparam int DC_ST_W = 16;
   localparam int SPEED_CMP_W = OMEGA_W + 2;
@@ -145,11 +146,13 @@ module sid_rdc_engine
       stale_q <= 1'b0;
       first_q <= 1'b0;
     end else if (step == STEP_LOAD) begin
-      theta_q <= theta_i[job_src_i];
-      omega_q <= omega_i[job_src_i];
-      stale_q <= stale_i[job_src_i];
-      first_q <= first_i[job_src_i] || restart_i[job_src_i];
-    end else if (job_busy_i && restart_i[job_src_i]) begin
+      if (job_src_i <= LAST_SRC) begin
+        theta_q <= theta_i[job_src_i];
+        omega_q <= omega_i[job_src_i];
+        stale_q <= stale_i[job_src_i];
+        first_q <= first_i[job_src_i] || restart_i[job_src_i];
+      end
+    end else if (job_busy_i && ((job_src_i <= LAST_SRC) && restart_i[job_src_i])) begin
       // a channel fault during the job restarts the loop, so this update initializes it
       first_q <= 1'b1;
     end
@@ -242,7 +245,7 @@ module sid_rdc_engine
       predict_q <= '0;
     end else begin
       if (step == STEP_LOAD) begin
-        dt_raw_q <= job_stamp_i - last_stamp_i[job_src_i];
+        dt_raw_q <= (job_src_i <= LAST_SRC) ? job_stamp_i - last_stamp_i[job_src_i] : dt_raw_q;
       end
       if (step == STEP_DT) begin
         dt_q <= (stale_q || (dt_raw_q[31:DT_W] != '0)) ? '1 : dt_raw_q[DT_W-1:0];

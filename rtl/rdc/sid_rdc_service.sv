@@ -46,6 +46,9 @@ module sid_rdc_service #(
     output logic busy_o
 );
 
+  // a source code past the last source reads as off
+  localparam logic [SRC_W-1:0] LAST_SRC = SRC_W'(NUM - 1);
+
   typedef struct packed {
     logic [SRC_W-1:0] src;
     logic [STAMP_W-1:0] stamp;
@@ -95,7 +98,8 @@ module sid_rdc_service #(
   logic finish_q;
 
   assign finish = finish_q;
-  assign start  = (count_q != '0) && on_i[head.src] && (!busy_q || finish);
+  assign start  = (count_q != '0) && ((head.src <= LAST_SRC) && on_i[head.src]) &&
+      (!busy_q || finish);
 
   // A direct source has at most one entry waiting. Its flag saves the search of the queue on the
   // path to the count: a new entry replaces the waiting one, unless that one starts in this cycle.
@@ -148,7 +152,8 @@ module sid_rdc_service #(
 
   always_comb begin
     for (int s = 0; s < DEPTH; s++) begin
-      keep[s] = (COUNT_W'(s) < count_q) && on_i[queue_q[s].src] && !((s == 0) && start);
+      keep[s] = (COUNT_W'(s) < count_q) && ((queue_q[s].src <= LAST_SRC) && on_i[queue_q[s].src]) &&
+          !((s == 0) && start);
     end
     place[0] = '0;
     for (int s = 1; s < DEPTH; s++) begin
@@ -259,6 +264,10 @@ module sid_rdc_service #(
   end
 
   // job control
+  logic job_on;
+
+  assign job_on = (src_q <= LAST_SRC) && on_i[src_q];
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       busy_q <= 1'b0;
@@ -292,7 +301,7 @@ module sid_rdc_service #(
         step_q <= '0;
       end else if (busy_q) begin
         step_q <= step_q + 1'b1;
-        if (!on_i[src_q]) begin
+        if (!job_on) begin
           kill_q <= 1'b1;
         end
       end
@@ -310,8 +319,8 @@ module sid_rdc_service #(
       serve_update_q <= 1'b0;
       serve_src_q <= '0;
     end else begin
-      serve_valid_q  <= finish && !kill_q && on_i[src_q];
-      serve_update_q <= finish && !kill_q && on_i[src_q] && job_settled_q;
+      serve_valid_q  <= finish && !kill_q && job_on;
+      serve_update_q <= finish && !kill_q && job_on && job_settled_q;
       if (finish) begin
         serve_src_q <= src_q;
       end
@@ -326,7 +335,7 @@ module sid_rdc_service #(
   assign job_stamp_o = job_stamp_q;
   assign job_positive_o = job_positive_q;
   assign job_rail_o = job_rail_q;
-  assign job_finish_o = finish && !kill_q && on_i[src_q];
+  assign job_finish_o = finish && !kill_q && job_on;
   assign serve_valid_o = serve_valid_q;
   assign serve_update_o = serve_update_q;
   assign serve_src_o = serve_src_q;
