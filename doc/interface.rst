@@ -1934,7 +1934,8 @@ Resets
 ------
 
 ``rst_ni`` empties every slot, ends the following of every issued job, clears the counters, the event
-tags, the active-bank and coefficients-valid bits and the preparation counts, sets the init and
+tags, the active-bank and coefficients-valid bits, the preparation counts and the fresh and lost
+marks of the observer (see Sensorless observer, Scheduler), sets the init and
 restart requests, and returns every output to its idle value (no issue, no apply, no pulse,
 ``dp_request`` low). The time counter restarts at 0. In the first cycle after reset the re-preparation
 of the active sets begins (see Preparation, banks and apply), so ``dp_request`` rises in that cycle. A
@@ -5133,10 +5134,10 @@ current i_hat, the estimated EMF e_hat and the measured current of its previous 
 Observer segment
 ----------------
 
-A control job of a sensorless axis (``job.observe`` set) runs the observer in its program, on the
-values the program already forms, with T = Ts, a = Ts / Ld (bank word 0), b = R Ts / Ld,
-c = (Ld - Lq) Ts / Ld (bank word 16) and the gains G1 and G2 (``PRM_OBS_G1`` and ``PRM_OBS_G2``) of
-the active set:
+A control job with ``job.observe`` set (a sensorless axis with fresh samples, see Scheduler) runs
+the observer in its program, on the values the program already forms, with T = Ts, a = Ts / Ld (bank
+word 0), b = R Ts / Ld, c = (Ld - Lq) Ts / Ld (bank word 16) and the gains G1 and G2
+(``PRM_OBS_G1`` and ``PRM_OBS_G2``) of the active set:
 
 1. Measured current. In the PI and deadbeat programs, i[k] is the job's Clarke current (i_alpha,
    i_beta) less the filter-share correction of the deadbeat law turned back into alpha and beta with
@@ -5189,7 +5190,8 @@ Modulator
 Besides the on-time counts between sample events, which the hysteresis-reference program reads,
 each phase counts the cycles in which its switching state is high over every interval between two
 consecutive carrier points of the sample mode, from a carrier point's cycle up to the cycle before the
-next. These carrier points are the window centres of the samples in the synchronous modes.
+next. These carrier points are the window centres of the samples, in synchronous and in
+asynchronous mode.
 ``sw.ontime_obs[n][k]`` changes at the end of each ``sample_event`` cycle to the counts of the interval
 that ends at that event's carrier point, and then holds until the next sample event, so the counts
 stay right for any event delay. A carrier point that gives no event gives no new counts. Counts
@@ -5203,8 +5205,8 @@ on stale compares.
 Scheduler
 ---------
 
-The slot of an axis latches ``sw.ontime_obs[n]`` in the cycle in which it takes its samples. At issue
-of a control job:
+The sample registers of an axis take ``sw.ontime_obs[n]`` with every delivery, together with the
+samples. At issue of a control job:
 
 .. list-table::
    :header-rows: 1
@@ -5212,10 +5214,11 @@ of a control job:
    * - field
      - value
    * - ``observe``
-     - ``cfg.sensorless[n]`` in the pick cycle
+     - ``cfg.sensorless[n]`` in the pick cycle, when the job has fresh samples
    * - ``reseed``
      - the axis had a skipped event (for any reason, the angle-valid gate included) or a refilled
-       event since its last issued control job
+       event since its last issued control job, or the job observes after a lost sample of an
+       asynchronous slot (see below)
    * - ``omega_obs``
      - ``angle.omega_obs[n]`` in the pick cycle
    * - ``age``
@@ -5223,6 +5226,55 @@ of a control job:
        delay, bits [15:0] of CFG word CFG_PWM_FIRST + 1) to the issue cycle, saturating at 65535
    * - ``ontime_obs``
      - the counts latched with the samples
+
+The observer takes one step per sample. The samples of a job are fresh when the bank has delivered
+samples of the axis since the pick cycle of the last control job of the axis with ``job.observe``
+set (since the core reset when there was none), a delivery in a pick cycle counting for the next
+job. A control job of a sensorless axis without fresh samples runs its law without the observer: it
+neither reads nor writes the observer states and sends no entry to the resolver unit. Every sample
+is therefore observed at most once.
+
+In synchronous mode a slot takes the first delivery after its trigger, so every control job has
+fresh samples. In asynchronous mode the samples are still taken at the carrier points of the sample
+mode, and the loop timer sets only when jobs run. A slot triggered in asynchronous mode uses the
+latest samples delivered by the bank (see Job slots), which an earlier job may already have
+observed. The observer on-times are counted between carrier points in every mode, so they cover the
+interval between the window centres of the samples of two observing jobs when no delivery lies
+between them.
+
+A sample is lost to the observer when it is delivered after the last observing job and replaced by a
+later delivery before the next one. An observing job of a slot triggered in asynchronous mode sets
+``job.reseed`` when a sample was lost since the last observing job of its axis (a timer period longer
+than the sample interval, or a delivery while a job waited), as a skipped event does, because its
+on-times cover only the last interval while its states are older. A control job with
+``job.restart`` on a sensorless axis that has no fresh samples counts as a lost sample too: its
+restart does not reach the observer states, so the next observing job re-seeds them instead. A slot
+triggered in synchronous mode sets ``job.reseed`` by skipped and refilled events alone. ``job.age``
+is the age of the samples the job uses, whether or not it observes.
+
+.. list-table:: observer steps of a sensorless axis in asynchronous mode, samples every N cycles
+   :header-rows: 1
+
+   * - PRM_TIMER
+     - control jobs per sample
+     - jobs with ``observe``
+     - jobs with ``reseed``
+   * - N / 2
+     - 2
+     - the first job after each delivery
+     - none
+   * - N
+     - 1
+     - every job
+     - none
+   * - 1.5 N
+     - 2/3
+     - every job
+     - every job after two deliveries, so every second job
+
+Tracking is specified for PRM_TIMER up to the sample interval N, which is 2P for SMP_ZERO and
+SMP_PERIOD, P for SMP_BOTH and P/2 for SMP_QUAD. With a longer timer period the observer still runs
+and re-seeds at every job that follows a lost sample, and its figures are not specified.
 
 A rising ``angle.valid[n]`` raises a restart request (see Integrator flags), because the gates were
 off while the angle was not valid.
@@ -5237,7 +5289,8 @@ Observer slots
 --------------
 
 ``sid_rdc`` tracks the back EMF of each sensorless axis as it tracks a resolver. The datapath sends
-an entry on ``obs`` for every control job of a sensorless axis, and observer slot s serves axis s.
+an entry on ``obs`` for every control job with ``job.observe``, so one per sample, and observer slot
+s serves axis s.
 An entry of slot s is taken while ``res.obs_run[s]`` is high and dropped while it is low. Every entry
 is an update: it has no peak sign, no settled flag and no rail. Its sample is
 
@@ -5549,15 +5602,12 @@ LOW >= HANDOVER, compared as unsigned numbers.
 A write to AX_CTRL of axis n is refused with PSLVERR, and changes nothing, when in its setup cycle:
 
 * ENABLE is 1 (the register, not the written value) and the write changes SENSORLESS;
-* the resulting SENSORLESS is 1 and the resulting RES_SOURCE or LEND is 1;
-* the resulting SENSORLESS is 1 and PRM_MODE.async_enable is set in the active set, or a commit of
-  the axis is pending and the shadow set has it set.
+* the resulting SENSORLESS is 1 and the resulting RES_SOURCE or LEND is 1.
 
 These rules apply to every AX_CTRL write, beside the lending rules. A write with PSTRB byte 2 low
-leaves bits [23:16] unchanged and is checked with their old values. An AX_CMD write with COMMIT set
-in a strobed byte 0 is refused with PSLVERR, and changes nothing (REARM included), when SENSORLESS is
-1 and the shadow set has PRM_MODE.async_enable set. The observer needs one sample per interval, so a
-sensorless axis never samples asynchronously.
+leaves bits [23:16] unchanged and is checked with their old values. PRM_MODE.async_enable does not
+enter these rules, and a commit to a sensorless axis is taken whatever its shadow set holds, because
+the scheduler keeps one observer step per sample in both modes (see Scheduler).
 
 Observer slot s (0 to 3) has a block of sixteen words at 0xA00 + 0x40 s. Words 0 to 6 are RW with
 the fields of the resolver block (RES_DC is unused), reset 0 by the host; word 7 is reserved. Words
@@ -5610,8 +5660,6 @@ Requests that meet
 
    * - requests
      - outcome
-   * - an AX_CTRL write that sets SENSORLESS and a pending commit of a set with async_enable
-     - the write is refused, so the apply cannot meet a sensorless axis
    * - an observer entry and a waiting entry of the same slot
      - the new entry takes the waiting entry's place, sample and stamp; the waiting entry is not served
    * - an observer entry and the start of the job of the waiting entry of its slot
@@ -5625,5 +5673,8 @@ Assertions
 ----------
 
 The bound checker ``sid_host_checker`` also states that SENSORLESS never changes while the axis was
-enabled, is never set with RES_SOURCE, LEND or an asynchronous active set, and that a nonzero
-SL_HANDOVER is always above SL_LOW.
+enabled, is never set with RES_SOURCE or LEND, and that a nonzero SL_HANDOVER is always above
+SL_LOW. The bound checker ``sid_sched_checker`` states that a control job observes exactly when its
+axis was sensorless in the pick cycle and has fresh samples, that a slot triggered in synchronous
+mode observes whenever its axis is sensorless and re-seeds only after skipped and refilled events,
+and that an observing job of an asynchronous slot after a lost sample carries ``job.reseed``.

@@ -108,7 +108,6 @@ module sid_host
   logic ctrl_write;
   logic ctrl_refused;
   logic sl_write;
-  logic ax_commit_write;
 
   // per-axis register views
   sid_word_t ax_ctrl[NUM_AXES];
@@ -123,8 +122,6 @@ module sid_host
   sid_word_t ax_sl_cfg[NUM_AXES][SL_CFG_WORDS];
   sid_word_t ax_coef[NUM_AXES][COEF_SLOTS];
   logic [NUM_AXES-1:0] ax_sl_refused;
-  logic [NUM_AXES-1:0] ax_commit_refused;
-  logic [NUM_AXES-1:0] ax_async;
   logic [NUM_AXES-1:0] ax_pending;
   logic [NUM_AXES-1:0] ax_irq;
 
@@ -235,15 +232,12 @@ module sid_host
   assign ctrl_write = pwrite_i && region == REGION_AXIS && block == BLOCK_CONTROL
                     && axis_offset[7:0] == 8'h00;
   assign sl_write = pwrite_i && region == REGION_AXIS && block == BLOCK_CONTROL && sl_word;
-  assign ax_commit_write = pwrite_i && region == REGION_AXIS && block == BLOCK_CONTROL
-                      && axis_offset[7:0] == 8'h04 && pstrb_i[0] && pwdata_i[AX_CMD_COMMIT];
   assign take_error = !mapped
                     || (pwrite_i && read_only)
                     || (pwrite_i && is_shadow && ax_pending[axis])
                     || (pwrite_i && region == REGION_GLOBAL && res_write_refused)
                     || (ctrl_write && ctrl_refused)
                     || (sl_write && ax_sl_refused[axis])
-                    || (ax_commit_write && ax_commit_refused[axis])
                     || (needs_core && !rst_ni);
   assign write_en = take && pwrite_i && !take_error;
   assign window_start = take && !pwrite_i && is_window && !take_error;
@@ -446,7 +440,6 @@ module sid_host
       .axis_i(axis),
       .wdata_i(pwdata_i),
       .wstrb_i(pstrb_i),
-      .async_i(ax_async),
       .refuse_o(ctrl_refused)
   );
 
@@ -485,8 +478,6 @@ module sid_host
         .commit_pending_o(ax_pending[axis_index]),
         .irq_o(ax_irq[axis_index]),
         .sl_refuse_o(ax_sl_refused[axis_index]),
-        .commit_refuse_o(ax_commit_refused[axis_index]),
-        .async_o(ax_async[axis_index]),
         .cfg(cfg)
     );
 

@@ -35,8 +35,6 @@ module sid_host_axis
 
     // refusals, for a write of the addressed word in the setup cycle
     output logic sl_refuse_o,
-    output logic commit_refuse_o,
-    output logic async_o,
 
     sid_cfg_if.host cfg
 );
@@ -60,10 +58,6 @@ module sid_host_axis
   sid_word_t sl_q[SL_CFG_WORDS-1];
   sid_word_t handover_next;
   sid_word_t low_next;
-  /* verilator lint_off UNUSEDSIGNAL */
-  sid_prm_mode_t shadow_mode;
-  sid_prm_mode_t active_mode;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic pending_q;
   logic apply_q;
   logic rearm_q;
@@ -155,13 +149,6 @@ module sid_host_axis
   end
 
   assign sl_refuse_o = handover_next != '0 && low_next >= handover_next;
-
-  // The observer needs synchronous sampling. A pending commit counts with its shadow set, which
-  // cannot change while it waits, so that no apply brings async sampling to a sensorless axis.
-  assign shadow_mode = sid_prm_mode_t'(shadow_q[PRM_MODE]);
-  assign active_mode = sid_prm_mode_t'(active_q[PRM_MODE]);
-  assign commit_refuse_o = ctrl_q[AX_CTRL_SENSORLESS] && shadow_mode.async_enable;
-  assign async_o = active_mode.async_enable || (pending_q && shadow_mode.async_enable);
 
   // commit and apply
   always_ff @(posedge clk_i) begin

@@ -3,7 +3,6 @@ bind sid_host sid_host_checker u_sid_host_checker (
     .presetn_i(presetn_i),
     .take(take),
     .ax_ctrl(ax_ctrl),
-    .ax_active(ax_active),
     .ax_sl_cfg(ax_sl_cfg),
     .commit_write(u_res.commit_write),
     .set_ok(u_res.set_ok_q),

@@ -5,7 +5,6 @@ module sid_host_checker
     input logic presetn_i,
     input logic take,
     input sid_word_t ax_ctrl[NUM_AXES],
-    input sid_word_t ax_active[NUM_AXES][PRM_WORDS],
     input sid_word_t ax_sl_cfg[NUM_AXES][SL_CFG_WORDS],
     input logic commit_write,
     input logic set_ok,
@@ -49,14 +48,12 @@ module sid_host_checker
       marks_fit &= 32'(div_times3) * 32'(set_shadow[r][OSR_W-1:0]) <= 32'(period);
     end
     for (int n = 0; n < NUM_AXES; n++) begin
-      sid_prm_mode_t mode;
       logic [31:0] handover;
-      mode = sid_prm_mode_t'(ax_active[n][PRM_MODE]);
       handover = ax_sl_cfg[n][SL_CFG_HANDOVER];
       enabled[n] = ax_ctrl[n][AX_CTRL_ENABLE];
       sensorless[n] = ax_ctrl[n][AX_CTRL_SENSORLESS];
       sensorless_conflict[n] = sensorless[n] && (ax_ctrl[n][AX_CTRL_RES_SOURCE]
-          || ax_ctrl[n][AX_CTRL_LEND] || mode.async_enable);
+          || ax_ctrl[n][AX_CTRL_LEND]);
       speeds_crossed[n] = handover != 0 && ax_sl_cfg[n][SL_CFG_LOW] >= handover;
     end
     three_lenders = 1'b0;
@@ -94,7 +91,7 @@ module sid_host_checker
   else $error("SENSORLESS changed while the axis was enabled");
 
   assert property (@(posedge clk_i) disable iff (!presetn_i) sensorless_conflict == '0)
-  else $error("a sensorless axis lends, takes a resolver or samples asynchronously");
+  else $error("a sensorless axis lends or takes a resolver");
 
   assert property (@(posedge clk_i) disable iff (!presetn_i) speeds_crossed == '0)
   else $error("a nonzero SL_HANDOVER is not above SL_LOW");

@@ -5,7 +5,6 @@ module sid_host_lend
     input logic [AXIS_W-1:0] axis_i,
     input sid_word_t wdata_i,
     input logic [3:0] wstrb_i,
-    input logic [NUM_AXES-1:0] async_i,
     output logic refuse_o
 );
 
@@ -73,12 +72,11 @@ module sid_host_lend
                        && (new_lender == axis_i || !ctrl_i[new_lender][AX_CTRL_LEND]
                            || (|other_uses_resolver));
 
-  // a sensorless axis changes its source only while disabled, and samples synchronously
+  // a sensorless axis changes its source only while disabled, and never lends or takes a resolver
   assign sensorless_refused = (old_value[AX_CTRL_ENABLE]
                                && new_value[AX_CTRL_SENSORLESS] != old_value[AX_CTRL_SENSORLESS])
                            || (new_value[AX_CTRL_SENSORLESS]
-                               && (new_value[AX_CTRL_RES_SOURCE] || new_value[AX_CTRL_LEND]
-                                   || async_i[axis_i]));
+                               && (new_value[AX_CTRL_RES_SOURCE] || new_value[AX_CTRL_LEND]));
 
   // A lending axis is never enabled, whether or not the write touches the lending fields, and an
   // axis that lends is stopped before it is enabled, so that its filters restart from a start strobe.

@@ -70,6 +70,7 @@ module sid_sched
   logic [NUM_AXES-1:0] slot_park;
   logic [NUM_AXES-1:0] slot_out;
   logic [NUM_AXES-1:0] slot_late;
+  logic [NUM_AXES-1:0] slot_async;
   sid_time_t slot_deadline[NUM_AXES];
   logic [EVENT_TAG_W-1:0] tag_count_q[NUM_AXES];
   logic [EVENT_TAG_W-1:0] event_tag_q[NUM_AXES];
@@ -309,6 +310,7 @@ module sid_sched
       slot_park <= '0;
       slot_out <= '0;
       slot_late <= '0;
+      slot_async <= '0;
       for (int n = 0; n < NUM_AXES; n++) begin
         slot_deadline[n] <= '0;
       end
@@ -323,6 +325,7 @@ module sid_sched
         end else if (trigger[n]) begin
           slot_trig[n] <= 1'b1;
           slot_samples[n] <= mode[n].async_enable;
+          slot_async[n] <= mode[n].async_enable;
           slot_park[n] <= 1'b0;
           slot_out[n] <= 1'b0;
           slot_late[n] <= 1'b0;
@@ -449,27 +452,6 @@ module sid_sched
     );
   end
 
-  // observer inputs of each axis
-  logic [OBS_AGE_W-1:0] obs_age[NUM_AXES];
-  sid_period_t obs_ontime[NUM_AXES][NUM_LEGS];
-  logic [NUM_AXES-1:0] obs_reseed;
-
-  for (genvar n = 0; n < NUM_AXES; n++) begin : g_obs
-    sid_sched_obs u_obs (
-        .clk_i(clk_i),
-        .rst_ni(rst_ni),
-        .sample_event_i(events.sample_event[n]),
-        .event_delay_i(cfg.cfg[n][EVENT_DELAY_WORD][PERIOD_W-1:0]),
-        .sample_valid_i(sample.valid[n]),
-        .ontime_i(sw.ontime_obs[n]),
-        .missed_i(skip[n] || refill[n]),
-        .issue_i(issue_control[n]),
-        .age_o(obs_age[n]),
-        .ontime_o(obs_ontime[n]),
-        .reseed_o(obs_reseed[n])
-    );
-  end
-
   // integrator flags
   logic [NUM_AXES-1:0] law_to_pi;
   logic [NUM_AXES-1:0] restart_set;
@@ -527,6 +509,32 @@ module sid_sched
     issue_restart = issue_init && restart_request[issue_axis];
   end
 
+  // observer inputs of each axis
+  logic [OBS_AGE_W-1:0] obs_age[NUM_AXES];
+  sid_period_t obs_ontime[NUM_AXES][NUM_LEGS];
+  logic [NUM_AXES-1:0] obs_observe;
+  logic [NUM_AXES-1:0] obs_reseed;
+
+  for (genvar n = 0; n < NUM_AXES; n++) begin : g_obs
+    sid_sched_obs u_obs (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .sample_event_i(events.sample_event[n]),
+        .event_delay_i(cfg.cfg[n][EVENT_DELAY_WORD][PERIOD_W-1:0]),
+        .sample_valid_i(sample.valid[n]),
+        .ontime_i(sw.ontime_obs[n]),
+        .missed_i(skip[n] || refill[n]),
+        .sensorless_i(cfg.sensorless[n]),
+        .slot_async_i(slot_async[n]),
+        .issue_i(issue_control[n]),
+        .issue_restart_i(issue_restart),
+        .age_o(obs_age[n]),
+        .ontime_o(obs_ontime[n]),
+        .observe_o(obs_observe[n]),
+        .reseed_o(obs_reseed[n])
+    );
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       issue_q <= 1'b0;
@@ -554,7 +562,7 @@ module sid_sched
         job.coef_bank <= pick_control ? coef_bank_q[issue_axis] : !coef_bank_q[issue_axis];
         job.chunk <= pick_control ? '0 : prep_count[issue_axis][PREP_CHUNK_W-1:0];
         job.prep_active <= !pick_control && !coef_valid_q[issue_axis];
-        job.observe <= pick_control && cfg.sensorless[issue_axis];
+        job.observe <= pick_control && obs_observe[issue_axis];
         job.reseed <= pick_control && obs_reseed[issue_axis];
       end
     end

@@ -29,6 +29,9 @@ bind sid_sched sid_sched_checker u_sid_sched_checker (
     .evt_skipped(cfg.evt_skipped),
     .miss_run(miss_run),
     .sensorless(cfg.sensorless),
+    .async_enable({
+      mode[3].async_enable, mode[2].async_enable, mode[1].async_enable, mode[0].async_enable
+    }),
     .ontime_obs(sw.ontime_obs),
     .apply(cfg.apply),
     .commit_pending(cfg.commit_pending),

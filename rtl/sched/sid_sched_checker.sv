@@ -31,6 +31,7 @@ module sid_sched_checker
     input logic [NUM_AXES-1:0] evt_skipped,
     input logic [15:0] miss_run[NUM_AXES],
     input logic [NUM_AXES-1:0] sensorless,
+    input logic [NUM_AXES-1:0] async_enable,
     input sid_period_t ontime_obs[NUM_AXES][NUM_LEGS],
     input logic [NUM_AXES-1:0] apply,
     input logic [NUM_AXES-1:0] commit_pending,
@@ -289,11 +290,9 @@ module sid_sched_checker
     end
   end
 
-  // observer fields: only control jobs of a sensorless axis observe, and the on-times are those
-  // taken with the latest samples of the axis
+  // observer fields: the on-times are those taken with the latest samples of the axis
   sid_period_t ontime_taken[NUM_AXES][NUM_LEGS];
   sid_period_t ontime_expected[NUM_LEGS];
-  logic sensorless_expected;
 
   always_ff @(posedge clk_i) begin
     for (int n = 0; n < NUM_AXES; n++) begin
@@ -302,7 +301,67 @@ module sid_sched_checker
       end
       if (issue_control[n]) begin
         ontime_expected <= ontime_taken[n];
-        sensorless_expected <= sensorless[n];
+      end
+    end
+  end
+
+  // Deliveries since the last observing job, saturating at two. A job picked in cycle c uses the
+  // deliveries up to c - 1, so those of its pick and issue cycles count toward the next one. A
+  // restart job that does not observe counts as a lost sample.
+  localparam int DELIVERY_W = 2;
+  localparam logic [DELIVERY_W-1:0] DELIVERY_LOST = 2'd2;
+
+  logic [NUM_AXES-1:0] observe_issue;
+  logic [NUM_AXES-1:0] restart_unobserved;
+  logic [NUM_AXES-1:0] sensorless_pick;
+  logic [NUM_AXES-1:0] sample_valid_q;
+  logic [NUM_AXES-1:0] slot_async;
+  logic [NUM_AXES-1:0] slot_async_pick;
+  logic [DELIVERY_W-1:0] deliveries[NUM_AXES];
+  logic [DELIVERY_W-1:0] deliveries_pick[NUM_AXES];
+  logic [NUM_AXES-1:0] missed;
+  logic [NUM_AXES-1:0] missed_pick;
+
+  always_comb begin
+    for (int n = 0; n < NUM_AXES; n++) begin
+      observe_issue[n] = job_issue && (job_kind == JOB_CONTROL) && job_observe &&
+          (job_axis == AXIS_W'(unsigned'(n)));
+      restart_unobserved[n] = job_issue && (job_kind == JOB_CONTROL) && job_restart &&
+          !job_observe && sensorless_pick[n] && (job_axis == AXIS_W'(unsigned'(n)));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    sensorless_pick <= sensorless;
+    sample_valid_q <= sample_valid;
+    slot_async_pick <= slot_async;
+    missed_pick <= missed;
+    for (int n = 0; n < NUM_AXES; n++) begin
+      deliveries_pick[n] <= deliveries[n];
+    end
+    if (!rst_ni) begin
+      slot_async <= '0;
+      missed <= '0;
+      for (int n = 0; n < NUM_AXES; n++) begin
+        deliveries[n] <= '0;
+      end
+    end else begin
+      for (int n = 0; n < NUM_AXES; n++) begin
+        if (issue_control[n]) begin
+          missed[n] <= 1'b0;
+        end else if (skip[n] || refill[n]) begin
+          missed[n] <= 1'b1;
+        end
+        if (trigger[n]) begin
+          slot_async[n] <= async_enable[n];
+        end
+        if (observe_issue[n]) begin
+          deliveries[n] <= DELIVERY_W'(sample_valid_q[n]) + DELIVERY_W'(sample_valid[n]);
+        end else if (restart_unobserved[n]) begin
+          deliveries[n] <= DELIVERY_LOST;
+        end else if (sample_valid[n] && (deliveries[n] != DELIVERY_LOST)) begin
+          deliveries[n] <= deliveries[n] + 1'b1;
+        end
       end
     end
   end
@@ -311,9 +370,15 @@ module sid_sched_checker
       job_issue && (job_kind == JOB_PREPARE) |-> !job_observe && !job_reseed)
   else $error("preparation chunk carries observe or reseed");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      job_issue && (job_kind == JOB_CONTROL) |-> job_observe == sensorless_expected)
-  else $error("observe differs from the axis's sensorless bit");
+  // a sensorless job on samples already observed, and a re-seed for lost samples alone
+  cover_slu_job_stale :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      job_issue && (job_kind == JOB_CONTROL) && !job_observe && sensorless_pick[job_axis]);
+
+  cover_slu_job_lost :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      job_issue && (job_kind == JOB_CONTROL) && job_observe && slot_async_pick[job_axis] &&
+      (deliveries_pick[job_axis] == DELIVERY_LOST) && !missed_pick[job_axis]);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       job_issue && (job_kind == JOB_CONTROL) && job_observe |->
@@ -409,6 +474,33 @@ module sid_sched_checker
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         issue_control[n] |-> park_seen[n] && out_seen[n])
     else $error("axis %0d issued without both pairs of its own event", n);
+
+    // one observing job per delivery, and every sensorless job with fresh samples observes
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        observe_issue[n] |-> sensorless_pick[n] && (deliveries_pick[n] != '0))
+    else $error("axis %0d observes without fresh samples", n);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        job_issue && (job_kind == JOB_CONTROL) && (job_axis == AXIS_W'(unsigned'(n))) |->
+        job_observe == (sensorless_pick[n] && (deliveries_pick[n] != '0)))
+    else $error("axis %0d observe differs from its sensorless bit and fresh samples", n);
+
+    // a slot that waits for its own samples always has fresh ones
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        job_issue && (job_kind == JOB_CONTROL) && (job_axis == AXIS_W'(unsigned'(n))) &&
+        !slot_async_pick[n] |-> job_observe == sensorless_pick[n])
+    else $error("axis %0d observe differs from its sensorless bit in synchronous mode", n);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        observe_issue[n] && slot_async_pick[n] && (deliveries_pick[n] == DELIVERY_LOST) |->
+        job_reseed)
+    else $error("axis %0d observes after a lost sample without reseed", n);
+
+    // reseed of a slot that waits for its own samples follows skips and refills alone
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        job_issue && (job_kind == JOB_CONTROL) && (job_axis == AXIS_W'(unsigned'(n))) &&
+        !slot_async_pick[n] |-> job_reseed == missed_pick[n])
+    else $error("axis %0d reseed differs from its skipped and refilled events", n);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         apply[n] |-> chunks_seen[n] == PREP_COUNT_W'(PREP_CHUNKS) && coef_valid[n])

@@ -8,9 +8,13 @@ module sid_sched_obs
     input logic sample_valid_i,
     input sid_period_t ontime_i[NUM_LEGS],
     input logic missed_i,
+    input logic sensorless_i,
+    input logic slot_async_i,
     input logic issue_i,
+    input logic issue_restart_i,
     output logic [OBS_AGE_W-1:0] age_o,
     output sid_period_t ontime_o[NUM_LEGS],
+    output logic observe_o,
     output logic reseed_o
 );
 
@@ -74,6 +78,38 @@ module sid_sched_obs
     end
   end
 
-  assign reseed_o = reseed_q;
+  // fresh and lost samples since the last observing job
+  logic fresh_q;
+  logic lost_q;
+  logic issue_observe;
+
+  assign observe_o = sensorless_i && fresh_q;
+  assign issue_observe = issue_i && observe_o;
+
+  // A restart job that finds no fresh samples runs without the observer, so its restart never
+  // reaches the observer states. The next observing job re-seeds instead, because the states it
+  // finds are older than the outage.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      fresh_q <= 1'b0;
+      lost_q  <= 1'b0;
+    end else begin
+      if (sample_valid_i) begin
+        fresh_q <= 1'b1;
+      end else if (issue_observe) begin
+        fresh_q <= 1'b0;
+      end
+
+      if (issue_observe) begin
+        lost_q <= 1'b0;
+      end else if ((sample_valid_i && fresh_q) ||
+                   (issue_i && issue_restart_i && sensorless_i)) begin
+        lost_q <= 1'b1;
+      end
+    end
+  end
+
+  // the loss re-seeds only a slot that took the latest samples at its trigger
+  assign reseed_o = reseed_q || (observe_o && slot_async_i && lost_q);
 
 endmodule

@@ -33,11 +33,6 @@ function automatic logic [31:0] strobe_merge(input logic [31:0] old, input logic
   return result;
 endfunction
 
-// async sampling of the active set, or of a pending shadow set
-function automatic bit async_sampling(input int axis);
-  return cfg.prm[axis][PRM_MODE][4] || (cfg.commit_pending[axis] && cfg.prm_shadow[axis][PRM_MODE][4]);
-endfunction
-
 // The refusal rules of the lending and sensorless sections, one bullet at a time.
 function automatic bit lend_rules_refuse(input int axis, input logic [31:0] data,
                                          input logic [3:0] strobe);
@@ -58,7 +53,6 @@ function automatic bit lend_rules_refuse(input int axis, input logic [31:0] data
   if (old[AX_CTRL_ENABLE] && result[AX_CTRL_SENSORLESS] != old[AX_CTRL_SENSORLESS]) return 1'b1;
   if (result[AX_CTRL_SENSORLESS] && result[AX_CTRL_RES_SOURCE]) return 1'b1;
   if (result[AX_CTRL_SENSORLESS] && result[AX_CTRL_LEND]) return 1'b1;
-  if (result[AX_CTRL_SENSORLESS] && async_sampling(axis)) return 1'b1;
   if (result[AX_CTRL_ENABLE] && result[AX_CTRL_LEND]) return 1'b1;
   if (result[AX_CTRL_ENABLE] && old[AX_CTRL_LEND]) return 1'b1;
   if (!changes) return 1'b0;

@@ -281,7 +281,7 @@ task automatic test_sl_speeds();
   expect_sl_words("after the speed rule");
 endtask
 
-// AX_CTRL.SENSORLESS and its refusals, the commit refusal
+// AX_CTRL.SENSORLESS and its refusals, commits to a sensorless axis
 task automatic test_sl_ctrl();
   int rearms;
   logic [31:0] unused;
@@ -328,25 +328,30 @@ task automatic test_sl_ctrl();
   ctrl_write(1, 32'h0, 4'hF, 1'b0, "axis 1 stops lending");
   ctrl_write(0, 32'h0, 4'hF, 1'b0, "axis 0 clear");
 
-  // only with synchronous sampling of the active set
+  // asynchronous sampling of the active set is accepted
   set_mode(2, MODE_SYNC_PI | MODE_ASYNC);
-  ctrl_write(2, SENSORLESS, 4'hF, 1'b1, "sensorless with async sampling");
-  ctrl_write(2, SENSORLESS | ENABLE, 4'hF, 1'b1, "sensorless and enabled with async sampling");
+  ctrl_write(2, SENSORLESS, 4'hF, 1'b0, "sensorless with async sampling");
+  check_lend_outputs("axis 2 sensorless on an async set");
+  ctrl_write(2, SENSORLESS | ENABLE | CH_ALL, 4'hF, 1'b0, "sensorless and enabled with async sampling");
+  check_lend_outputs("axis 2 sensorless and enabled on an async set");
+  ctrl_write(2, SENSORLESS | CH_ALL, 4'hF, 1'b0, "disabled, sensorless kept");
+  ctrl_write(2, CH_ALL, 4'hF, 1'b0, "sensorless cleared while disabled");
   ctrl_write(2, ENABLE | CH_ALL, 4'hF, 1'b0, "async axis with a sensor");
   ctrl_write(2, 32'h0, 4'hF, 1'b0, "disabled");
   write_expect(prm_addr(2, 1'b0, PRM_MODE), MODE_SYNC_PI, 1'b0, "shadow sync");
-  ctrl_write(2, SENSORLESS, 4'hF, 1'b1, "sync shadow, async active");
+  ctrl_write(2, SENSORLESS, 4'hF, 1'b0, "sync shadow, async active");
   commit_and_apply(2);
+  check(cfg.prm[2][PRM_MODE] == MODE_SYNC_PI, "sync set on a sensorless axis");
   ctrl_write(2, SENSORLESS, 4'hF, 1'b0, "sync active");
 
-  // a commit of an async set to a sensorless axis is refused and changes nothing
+  // a commit of an async set to a sensorless axis is taken with its re-arm
   write_expect(prm_addr(2, 1'b0, PRM_MODE), MODE_SYNC_PI | MODE_ASYNC, 1'b0, "shadow async");
   rearms = 0;
   fork
     begin
       u_apb.transfer(1'b1, axis_addr(2, 'h004), 32'h1 << AX_CMD_COMMIT | 32'h1 << AX_CMD_REARM,
                      4'hF, unused, slverr);
-      check(slverr, "commit and re-arm of an async set to a sensorless axis");
+      check(!slverr, "commit and re-arm of an async set to a sensorless axis");
       wait_cycles(3);
     end
     repeat (8) begin
@@ -354,8 +359,13 @@ task automatic test_sl_ctrl();
       if (cfg.rearm[2]) rearms++;
     end
   join
-  check(rearms == 0 && !cfg.commit_pending[2], "a refused commit left a pulse or a commit");
-  read_expect(axis_addr(2, 'h004), 32'(cfg.coef_valid[2]) << 2, 1'b0, 0, "AX_CMD after the refusal");
+  check(rearms == 1 && cfg.commit_pending[2], "an async commit left no re-arm pulse or no commit");
+  read_expect(axis_addr(2, 'h004), 32'h1 << AX_CMD_COMMIT | 32'(cfg.coef_valid[2]) << 2, 1'b0, 0,
+              "AX_CMD with the async commit pending");
+  write_expect(prm_addr(2, 1'b0, PRM_MODE), MODE_SYNC_PI, 1'b1, "shadow write while the commit is pending");
+  apply_pulse(2);
+  check(cfg.prm[2][PRM_MODE] == (MODE_SYNC_PI | MODE_ASYNC), "async set applied to a sensorless axis");
+  read_expect(axis_addr(2, 'h004), 32'(cfg.coef_valid[2]) << 2, 1'b0, 0, "AX_CMD after the apply");
   u_apb.write_strb(axis_addr(2, 'h004), 32'h1 << AX_CMD_COMMIT, 4'b1110);
   check(!cfg.commit_pending[2], "commit bit without its strobe");
   rearms = 0;
@@ -368,24 +378,25 @@ task automatic test_sl_ctrl();
   join
   check(rearms == 1, $sformatf("%0d re-arm pulses", rearms));
   ctrl_write(2, 32'h0, 4'hF, 1'b0, "axis 2 back to a sensor");
-  commit_and_apply(2);
-  check(cfg.prm[2][PRM_MODE] == (MODE_SYNC_PI | MODE_ASYNC), "async set with a sensor");
-  ctrl_write(2, SENSORLESS, 4'hF, 1'b1, "sensorless on the async set");
+  ctrl_write(2, SENSORLESS, 4'hF, 1'b0, "sensorless on the async set");
   write_expect(prm_addr(2, 1'b0, PRM_MODE), MODE_SYNC_PI, 1'b0, "shadow sync");
   commit_and_apply(2);
+  ctrl_write(2, 32'h0, 4'hF, 1'b0, "axis 2 back to a sensor");
 
-  // a pending commit counts with its shadow set
+  // a pending commit of either kind leaves SENSORLESS free
   write_expect(prm_addr(3, 1'b0, PRM_MODE), MODE_SYNC_PI | MODE_ASYNC, 1'b0, "shadow async");
   write_expect(axis_addr(3, 'h004), 32'h1 << AX_CMD_COMMIT, 1'b0, "commit");
-  ctrl_write(3, SENSORLESS, 4'hF, 1'b1, "sensorless while an async set is pending");
+  ctrl_write(3, SENSORLESS, 4'hF, 1'b0, "sensorless while an async set is pending");
   apply_pulse(3);
+  check(cfg.prm[3][PRM_MODE] == (MODE_SYNC_PI | MODE_ASYNC), "async set applied to axis 3");
   write_expect(prm_addr(3, 1'b0, PRM_MODE), MODE_SYNC_PI, 1'b0, "shadow sync");
   write_expect(axis_addr(3, 'h004), 32'h1 << AX_CMD_COMMIT, 1'b0, "commit");
-  ctrl_write(3, SENSORLESS, 4'hF, 1'b1, "sensorless while a sync set is pending over an async one");
+  ctrl_write(3, CH_ALL, 4'hF, 1'b0, "sensorless cleared while a sync set is pending");
+  ctrl_write(3, SENSORLESS, 4'hF, 1'b0, "sensorless while a sync set is pending over an async one");
   apply_pulse(3);
-  ctrl_write(3, SENSORLESS, 4'hF, 1'b0, "sensorless after the sync apply");
   write_expect(prm_addr(3, 1'b0, PRM_MODE), MODE_SYNC_PI | MODE_ASYNC, 1'b0, "shadow async");
-  write_expect(axis_addr(3, 'h004), 32'h1 << AX_CMD_COMMIT, 1'b1, "commit of an async set");
+  write_expect(axis_addr(3, 'h004), 32'h1 << AX_CMD_COMMIT, 1'b0, "commit of an async set");
+  apply_pulse(3);
   write_expect(prm_addr(3, 1'b0, PRM_MODE), MODE_SYNC_PI | 32'h1, 1'b0, "shadow deadbeat");
   commit_and_apply(3);
   check(cfg.prm[3][PRM_MODE] == (MODE_SYNC_PI | 32'h1), "sync commit to a sensorless axis");

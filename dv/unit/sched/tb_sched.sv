@@ -438,6 +438,14 @@ module tb_sched;
   logic prev_ontime_known[NUM_AXES];
   logic prev_sensorless[NUM_AXES];
   sid_omega_t prev_omega_obs[NUM_AXES];
+
+  // deliveries since the last observing job, saturating at two, and whether the slot took the
+  // latest samples at its trigger
+  int m_deliveries[NUM_AXES];
+  int prev_deliveries[NUM_AXES];
+  logic m_valid_prev[NUM_AXES];
+  logic m_slot_async[NUM_AXES];
+  logic prev_slot_async[NUM_AXES];
   int e_gate_skip[NUM_AXES];
   int cov_reseed;
   int cov_observe;
@@ -569,6 +577,11 @@ module tb_sched;
       m_angle_prev[n] = 1'b0;
       m_reseed[n] = 1'b0;
       prev_reseed[n] = 1'b0;
+      m_deliveries[n] = 0;
+      prev_deliveries[n] = 0;
+      m_valid_prev[n] = 1'b0;
+      m_slot_async[n] = 1'b0;
+      prev_slot_async[n] = 1'b0;
       m_centre[n] = -1_000_000_000;
       m_sample_centre[n] = -1_000_000_000;
       prev_sample_centre[n] = -1_000_000_000;
@@ -684,18 +697,29 @@ module tb_sched;
       end
       begin
         longint age;
+        logic   expected_observe;
+        logic   expected_reseed;
+        expected_observe = prev_sensorless[a] && (prev_deliveries[a] != 0);
+        expected_reseed = prev_reseed[a] ||
+            (expected_observe && prev_slot_async[a] && (prev_deliveries[a] >= 2));
         age = cycle - prev_sample_centre[a];
         if (age > AGE_MAX) age = AGE_MAX;
         if (age == AGE_MAX) cov_age_saturated++;
-        if (job.observe !== prev_sensorless[a] || job.reseed !== prev_reseed[a]) begin
+        if (job.observe !== expected_observe || job.reseed !== expected_reseed) begin
           fail($sformatf(
                "axis %0d observe %0b reseed %0b, expected %0b and %0b",
                a,
                job.observe,
                job.reseed,
-               prev_sensorless[a],
-               prev_reseed[a]
+               expected_observe,
+               expected_reseed
                ));
+        end
+        // a restart job without the observer leaves the next observing job to re-seed
+        if (expected_observe) begin
+          m_deliveries[a] = int'(m_valid_prev[a]);
+        end else if (prev_sensorless[a] && job.restart) begin
+          m_deliveries[a] = 2;
         end
         if (job.omega_obs !== prev_omega_obs[a]) fail($sformatf("axis %0d omega_obs differs", a));
         if (int'(job.age) != int'(age)) begin
@@ -954,6 +978,8 @@ module tb_sched;
       prev_ontime[n] = m_ontime[n];
       prev_ontime_known[n] = m_ontime_known[n];
       prev_sensorless[n] = cfg.sensorless[n];
+      prev_deliveries[n] = m_deliveries[n];
+      prev_slot_async[n] = m_slot_async[n];
       prev_omega_obs[n] = angle.omega_obs[n];
       if (cfg.coef_valid[n] !== m_valid[n] || cfg.coef_active[n] !== m_bank[n]) begin
         fail($sformatf(
@@ -1036,6 +1062,7 @@ module tb_sched;
         slot[n].trig = 1'b1;
         slot[n].samples = mode[n].async_enable;
         slot[n].deadline = cycle + longint'(events.deadline[n]);
+        m_slot_async[n] = mode[n].async_enable;
       end else if (skip) begin
         slot[n] = '{default: '0};
       end else if (slot[n].trig) begin
@@ -1045,6 +1072,9 @@ module tb_sched;
           else slot[n].out = 1'b1;
         end
       end
+
+      if (sample.valid[n] && (m_deliveries[n] < 2)) m_deliveries[n]++;
+      m_valid_prev[n] = sample.valid[n];
 
       // samples in the cycle of a sample event belong to the event before
       if (sample.valid[n]) begin
@@ -1735,6 +1765,171 @@ module tb_sched;
     check_status("observer async");
   endtask
 
+  // Asynchronous sampling on a sensorless axis: a sample every N cycles and a timer job every T
+  // cycles. Sample events start at start, each delivered DELIVERY cycles later, and timer events
+  // at start + phase.
+  localparam int OBS_AXIS = 2;
+  localparam int OBS_N = 2000;
+  localparam int DELIVERY = 40;
+
+  task automatic async_stretch(input longint start, input int timer, input int phase,
+                               input int samples, input int jobs);
+    for (int i = 0; i < samples; i++) begin
+      schedule_pulse(STIM_SAMPLE_EVENT, OBS_AXIS, start + longint'(i * OBS_N));
+      schedule_samples(OBS_AXIS, start + longint'(i * OBS_N + DELIVERY), 4'hF, 4'h0);
+    end
+    for (int j = 0; j < jobs; j++) begin
+      longint at;
+      at = start + longint'(phase + j * timer);
+      schedule_event(OBS_AXIS, at, timer);
+      schedule_pair(OBS_AXIS, at + 10, PAIR_PARK);
+      schedule_pair(OBS_AXIS, at + 11, PAIR_OUT);
+    end
+    wait_quiet();
+  endtask
+
+  function automatic int count_observing(input int first);
+    int total;
+    total = 0;
+    for (int j = first; j < issued_q.size(); j++) begin
+      if (issued_q[j].kind == JOB_CONTROL && issued_q[j].observe) total++;
+    end
+    return total;
+  endfunction
+
+  task automatic async_start();
+    do_reset();
+    tb_sensorless[OBS_AXIS]  = 1'b1;
+    tb_event_delay[OBS_AXIS] = 25;
+    set_mode(OBS_AXIS, LAW_PI, 1'b1);
+    enable_axes(4'b0100);
+  endtask
+
+  task automatic test_obs_async();
+    int samples;
+    int first;
+    int observing;
+
+    // timer at N/2: two jobs per sample, every second one observing
+    samples = 8;
+    async_start();
+    async_stretch(cycle + 5, OBS_N / 2, 500, samples, 2 * samples);
+    if (issued_q.size() != 2 * samples) begin
+      fail($sformatf("obs async N/2: %0d jobs, expected %0d", issued_q.size(), 2 * samples));
+    end else begin
+      for (int j = 0; j < issued_q.size(); j++) begin
+        if (issued_q[j].observe != (j % 2 == 0)) begin
+          fail($sformatf("obs async N/2: job %0d observe %0b", j, issued_q[j].observe));
+        end
+        if (issued_q[j].reseed) fail($sformatf("obs async N/2: job %0d re-seeds", j));
+      end
+      if (!issued_q[0].restart) fail("obs async N/2: the first job lacks restart");
+    end
+    observing = count_observing(0);
+    if (observing != samples) begin
+      fail($sformatf("obs async N/2: %0d entries for %0d samples", observing, samples));
+    end
+    check_status("obs async N/2");
+
+    // Restart before the first delivery: the restart job finds only observed samples and runs
+    // without the observer, and the next observing job re-seeds.
+    tb_axis_enable = '0;
+    wait_cycles(50);
+    enable_axes(4'b0100);
+    first = issued_q.size();
+    async_stretch(cycle + 5, OBS_N, 0, 1, 2);
+    if (issued_q.size() != first + 2) begin
+      fail($sformatf("obs async restart: %0d jobs", issued_q.size() - first));
+    end else begin
+      if (!issued_q[first].restart || issued_q[first].observe) begin
+        fail("obs async restart: the restart job observes without fresh samples");
+      end
+      if (!issued_q[first+1].observe || !issued_q[first+1].reseed || issued_q[first+1].restart)
+      begin
+        fail("obs async restart: the job after it does not re-seed");
+      end
+    end
+
+    // restart after a delivery: the restart job observes
+    tb_axis_enable = '0;
+    wait_cycles(50);
+    enable_axes(4'b0100);
+    first = issued_q.size();
+    async_stretch(cycle + 5, OBS_N, 500, 1, 1);
+    if (issued_q.size() != first + 1) begin
+      fail("obs async restart after a delivery: no job");
+    end else if (!issued_q[first].restart || !issued_q[first].observe || issued_q[first].reseed)
+    begin
+      fail("obs async restart after a delivery: the job does not restart the observer");
+    end
+    check_status("obs async restart");
+
+    // Timer equal to N, each job event five cycles before its delivery: every job takes the
+    // samples delivered while it waits for its pairs.
+    async_start();
+    async_stretch(cycle + 5, OBS_N, DELIVERY - 5, samples, samples);
+    if (issued_q.size() != samples) begin
+      fail($sformatf("obs async N: %0d jobs", issued_q.size()));
+    end
+    foreach (issued_q[j]) begin
+      if (!issued_q[j].observe || issued_q[j].reseed) begin
+        fail($sformatf(
+             "obs async N: job %0d observe %0b reseed %0b",
+             j,
+             issued_q[j].observe,
+             issued_q[j].reseed
+             ));
+      end
+    end
+    check_status("obs async N");
+
+    // Timer at 1.5 N: every job observes, and those after two deliveries re-seed. Jobs at
+    // 500 + 3000 j see one delivery for odd j and two for even j.
+    async_start();
+    async_stretch(cycle + 5, 3 * OBS_N / 2, 500, 12, 8);
+    if (issued_q.size() != 8) begin
+      fail($sformatf("obs async 1.5 N: %0d jobs", issued_q.size()));
+    end
+    foreach (issued_q[j]) begin
+      logic expected;
+      expected = (j != 0) && (j % 2 == 0);
+      if (!issued_q[j].observe || (issued_q[j].reseed != expected)) begin
+        fail($sformatf(
+             "obs async 1.5 N: job %0d observe %0b reseed %0b",
+             j,
+             issued_q[j].observe,
+             issued_q[j].reseed
+             ));
+      end
+    end
+    if (e_skip[OBS_AXIS] != 0 || e_refill[OBS_AXIS] != 0 || e_gate_skip[OBS_AXIS] != 0) begin
+      fail("obs async 1.5 N: a skip or refill hides the lost samples");
+    end
+    check_status("obs async 1.5 N");
+
+    // Synchronous mode: every job observes, and a delivery outside any slot does not re-seed.
+    async_start();
+    set_mode(OBS_AXIS, LAW_PI, 1'b0);
+    for (int i = 0; i < 6; i++) begin
+      longint last;
+      if (i == 3) begin
+        schedule_samples(OBS_AXIS, cycle + 3, 4'hF, 4'h0);
+        wait_cycles(10);
+      end
+      full_event(OBS_AXIS, cycle + 5, 1500, 10, 30, 4'hF, 4'h0, last);
+      wait_quiet();
+    end
+    if (issued_q.size() != 6) fail($sformatf("obs sync: %0d jobs", issued_q.size()));
+    foreach (issued_q[j]) begin
+      if (!issued_q[j].observe || issued_q[j].reseed) begin
+        fail($sformatf(
+             "obs sync: job %0d observe %0b reseed %0b", j, issued_q[j].observe, issued_q[j].reseed
+             ));
+      end
+    end
+    check_status("obs sync");
+  endtask
+
   task automatic test_apply_job();
     longint last;
     int preps;
@@ -2089,23 +2284,7 @@ module tb_sched;
     end
   endtask
 
-  initial begin
-    int seed;
-    errors = 0;
-    cycle = 0;
-    rst_n = 1'b0;
-    cov_reseed = 0;
-    cov_observe = 0;
-    cov_age_saturated = 0;
-    sample_event_prev = '0;
-    for (int n = 0; n < NUM_AXES; n++) begin
-      cfg.cfg[n] = '0;
-      m_ontime_known[n] = 1'b0;
-      for (int k = 0; k < NUM_LEGS; k++) sw.ontime_obs[n][k] = '0;
-    end
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
-
+  task automatic run_default();
     test_single();
     test_coincident();
     test_overrun_refill();
@@ -2126,6 +2305,34 @@ module tb_sched;
     test_deadline_write();
     test_random(400);
     test_wrap();
+  endtask
+
+  initial begin
+    int seed;
+    string name;
+    errors = 0;
+    cycle = 0;
+    rst_n = 1'b0;
+    cov_reseed = 0;
+    cov_observe = 0;
+    cov_age_saturated = 0;
+    sample_event_prev = '0;
+    for (int n = 0; n < NUM_AXES; n++) begin
+      cfg.cfg[n] = '0;
+      m_ontime_known[n] = 1'b0;
+      for (int k = 0; k < NUM_LEGS; k++) sw.ontime_obs[n][k] = '0;
+    end
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    if (!$value$plusargs("test=%s", name)) name = "";
+    if (name == "obs_async") begin
+      test_obs_async();
+    end else if (name == "") begin
+      run_default();
+    end else begin
+      fail($sformatf("unknown test %s", name));
+    end
 
     if (errors == 0) begin
       $display("TEST PASSED tb_sched");
