@@ -141,15 +141,15 @@ module sid_cover_sensorless
 
   assign turn_on_running = (res_on_i & ~res_on_q) != '0 && res_exc_en_i;
 
-  // refusals of the sensorless rules, classified in the setup cycle of a write and counted
-  // when its answer carries PSLVERR
+  // refusals of the sensorless rules, and the asynchronous settings a sensorless axis takes,
+  // classified in the setup cycle of a write and counted by its answer
   typedef enum int {
     REFUSE_NONE,
     REFUSE_ENABLE,
     REFUSE_RES_SOURCE,
     REFUSE_LEND,
-    REFUSE_ASYNC,
-    REFUSE_COMMIT,
+    TAKE_ASYNC,
+    TAKE_COMMIT,
     REFUSE_ORDER
   } refusal_e;
 
@@ -191,11 +191,11 @@ module sid_cover_sensorless
       if (axis_enable_i[n] && sensorless != sensorless_i[n]) return REFUSE_ENABLE;
       if (sensorless && source) return REFUSE_RES_SOURCE;
       if (sensorless && lend) return REFUSE_LEND;
-      if (sensorless && active_mode.async_enable) return REFUSE_ASYNC;
+      if (sensorless && active_mode.async_enable) return TAKE_ASYNC;
     end
     if (paddr_i == base + PADDR_W'(AX_CMD) && pstrb_i[0] && pwdata_i[AX_CMD_COMMIT]
         && sensorless_i[n] && shadow_mode.async_enable) begin
-      return REFUSE_COMMIT;
+      return TAKE_COMMIT;
     end
     if ((paddr_i == handover_addr || paddr_i == low_addr) && handover != '0 && low >= handover) begin
       return REFUSE_ORDER;
@@ -218,7 +218,9 @@ module sid_cover_sensorless
   end
 
   logic refused;
+  logic taken;
   assign refused = pready_i && pslverr_i;
+  assign taken = pready_i && !pslverr_i;
 
   // modes
   cover_sls_mode_forced :
@@ -317,11 +319,12 @@ module sid_cover_sensorless
   cover_sls_refuse_lend :
   cover property (@(posedge clk_i) refused && refusal_q == REFUSE_LEND) hits["cover_sls_refuse_lend"]++;
 
-  cover_sls_refuse_async :
-  cover property (@(posedge clk_i) refused && refusal_q == REFUSE_ASYNC) hits["cover_sls_refuse_async"]++;
+  // asynchronous sampling taken on a sensorless axis
+  cover_sls_take_async :
+  cover property (@(posedge clk_i) taken && refusal_q == TAKE_ASYNC) hits["cover_sls_take_async"]++;
 
-  cover_sls_refuse_commit :
-  cover property (@(posedge clk_i) refused && refusal_q == REFUSE_COMMIT) hits["cover_sls_refuse_commit"]++;
+  cover_sls_take_commit :
+  cover property (@(posedge clk_i) taken && refusal_q == TAKE_COMMIT) hits["cover_sls_take_commit"]++;
 
   cover_sls_refuse_order :
   cover property (@(posedge clk_i) refused && refusal_q == REFUSE_ORDER) hits["cover_sls_refuse_order"]++;
