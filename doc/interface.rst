@@ -2283,6 +2283,11 @@ its axis, so the scheduler prepares a new set into the bank that the control job
 ``cfg.dp_coef[n][w]`` is word w of bank ``cfg.coef_active[n]`` of axis n, and the host reads it as
 COEF0 to COEF17. A core reset clears both banks of every axis, so every word reads zero.
 
+An instruction that takes its coefficient operand from the bank names the word by the low five bits
+of its operand index. A word number of 18 or more reads as zero (mantissa and exponent 0). The
+programs name words 0 to 17 only, and the bound checker ``sid_dp_checker`` states that every issued
+instruction with a bank operand has an index below COEF_WORDS.
+
 Preparation program
 -------------------
 
@@ -4658,6 +4663,12 @@ the last used stamp stays. A settled sample is an update:
   source, two cycles after the job starts, so the check in cycle c sets dt = 2^24 - 1 for a job of
   that source that starts in cycle c - 1 or later. An update clears the mark, also when a check
   marks the source while its job is running.
+
+Source codes are four bits wide, and only codes 0 to 11 name a source. Every read of per-source state
+by a source code is guarded, so a code of 12 or more reads as a source that is off: such a queue
+entry starts no job and is dropped, a running job of such a code gives no serve pulse and no update,
+the stale check finds it not stale, and the engine keeps its loaded tracking state and dt. The design
+never forms such a code.
 * Error. e = psi - theta_p, taken as a signed 32-bit number (mod 2^32).
 * Correction. theta' = theta_p + floor(e x KP_MANT / 2^(16 + KP_SHIFT)) mod 2^32 and
   omega' = omega + floor(e x KI_MANT / 2^(16 + KI_SHIFT)), saturated to -(2^31 - 1)..2^31 - 1.
@@ -5035,7 +5046,9 @@ unless its source turns off, that an observer entry that finds one of its slot w
 and a resolver sample never does, that the entries of a source are served in their order, that each
 is served within 280 cycles of its arrival (DEPTH x (L + 1) + L + 2 with DEPTH 8 and L = 30), that
 an update goes to a source that is on, that the queue never overflows, that pending work holds
-``res_busy``, and that the excitation pins are 0 while no resolver is on. The bound checker
+``res_busy``, and that the excitation pins are 0 while no resolver is on. It also states that the
+source of the queue head while the queue holds an entry, the source of a running job, the source of
+a serve pulse and the source of the stale check are below 12. The bound checker
 ``sid_host_checker`` states that no lending axis is enabled, that at most two axes lend, that every
 resolver-source axis names another axis that lends and no resolver is taken twice, and that the range
 check of the excitation set is current whenever a commit is decided. The same service
@@ -5516,6 +5529,14 @@ barely turns, so that the slot restarts instead of tracking it, and LOW above th
 EMF reaches MAG_MIN. After a fresh start the convergence of e_hat turns its angle faster than a slow
 rotor does, so a slot that starts on a turning rotor can briefly track a speed of the wrong sign.
 VALID_COUNT must cover that transient before a handover is allowed.
+
+The observer's voltage is counted from the switching states ahead of the dead-time stage, while the
+phase voltage in a dead time follows the sign of the phase current. The EMF estimate therefore
+differs from the machine's EMF by the dead-time voltage, about (4 / pi) D / N of the DC link along
+the current, with D the dead time and N the cycles of the sample interval (0.0027 per unit at D = 4
+and N = 2000), whatever AMOUNT is. A braking current lowers the estimated magnitude by this amount
+and a driving current raises it. MAG_MIN should lie that far above the lowest EMF at which the slot
+must stay valid, and LOW above the speed of that EMF.
 
 Power
 -----
