@@ -508,6 +508,19 @@ package sid_pkg;
     endcase
   endfunction
 
+  // a register write under its byte strobes and field mask
+  function automatic sid_word_t write_merge(input sid_word_t old_value, input sid_word_t new_value,
+                                            input logic [3:0] strobe, input sid_word_t mask);
+    sid_word_t result;
+    result = old_value;
+    for (int byte_index = 0; byte_index < 4; byte_index++) begin
+      if (strobe[byte_index]) begin
+        result[8*byte_index+:8] = new_value[8*byte_index+:8];
+      end
+    end
+    return result & mask;
+  endfunction
+
   function automatic sid_coef_t coef(input sid_word_t word);
     return sid_coef_t'(word);
   endfunction

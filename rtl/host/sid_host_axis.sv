@@ -63,25 +63,13 @@ module sid_host_axis
   logic rearm_q;
   logic [AX_IRQ_W-1:0] irq_events;
 
-  function automatic sid_word_t merge(input sid_word_t old_value, input sid_word_t new_value,
-                                      input logic [3:0] strobe, input sid_word_t mask);
-    sid_word_t result;
-    result = old_value;
-    for (int byte_index = 0; byte_index < 4; byte_index++) begin
-      if (strobe[byte_index]) begin
-        result[8*byte_index+:8] = new_value[8*byte_index+:8];
-      end
-    end
-    return result & mask;
-  endfunction
-
   // control, enable cleared by either reset
   always_ff @(posedge clk_i) begin
     if (!presetn_i) begin
       ctrl_q <= '0;
     end else begin
       if (wr_ctrl_i) begin
-        ctrl_q <= CTRL_BITS'(merge(sid_word_t'(ctrl_q), wdata_i, wstrb_i, CTRL_MASK));
+        ctrl_q <= CTRL_BITS'(write_merge(sid_word_t'(ctrl_q), wdata_i, wstrb_i, CTRL_MASK));
       end
       if (!rst_ni) begin
         ctrl_q[AX_CTRL_ENABLE] <= 1'b0;
@@ -94,7 +82,7 @@ module sid_host_axis
     if (!presetn_i) begin
       ref_q <= '0;
     end else if (wr_ref_i) begin
-      ref_q <= merge(ref_q, wdata_i, wstrb_i, '1);
+      ref_q <= write_merge(ref_q, wdata_i, wstrb_i, '1);
     end
   end
 
@@ -105,7 +93,7 @@ module sid_host_axis
         cfg_q[word] <= '0;
       end
     end else if (wr_cfg_i) begin
-      cfg_q[word_i] <= merge(cfg_q[word_i], wdata_i, wstrb_i, cfg_mask(int'(word_i)));
+      cfg_q[word_i] <= write_merge(cfg_q[word_i], wdata_i, wstrb_i, cfg_mask(int'(word_i)));
     end
   end
 
@@ -116,8 +104,8 @@ module sid_host_axis
         shadow_q[word] <= '0;
       end
     end else if (wr_prm_i) begin
-      shadow_q[word_i[4:0]] <= merge(shadow_q[word_i[4:0]], wdata_i, wstrb_i,
-                                     prm_mask(int'(word_i[4:0])));
+      shadow_q[word_i[4:0]] <=
+          write_merge(shadow_q[word_i[4:0]], wdata_i, wstrb_i, prm_mask(int'(word_i[4:0])));
     end
   end
 
@@ -130,7 +118,7 @@ module sid_host_axis
     end else if (wr_sl_i) begin
       for (int word = 0; word < SL_CFG_WORDS - 1; word++) begin
         if (word_i[SL_WORD_W-1:0] == SL_WORD_W'(word)) begin
-          sl_q[word] <= merge(sl_q[word], wdata_i, wstrb_i, sl_cfg_mask(word));
+          sl_q[word] <= write_merge(sl_q[word], wdata_i, wstrb_i, sl_cfg_mask(word));
         end
       end
     end
@@ -141,10 +129,10 @@ module sid_host_axis
     handover_next = sl_q[SL_CFG_HANDOVER];
     low_next = sl_q[SL_CFG_LOW];
     if (word_i[SL_WORD_W-1:0] == SL_WORD_W'(SL_CFG_HANDOVER)) begin
-      handover_next = merge(handover_next, wdata_i, wstrb_i, sl_cfg_mask(SL_CFG_HANDOVER));
+      handover_next = write_merge(handover_next, wdata_i, wstrb_i, sl_cfg_mask(SL_CFG_HANDOVER));
     end
     if (word_i[SL_WORD_W-1:0] == SL_WORD_W'(SL_CFG_LOW)) begin
-      low_next = merge(low_next, wdata_i, wstrb_i, sl_cfg_mask(SL_CFG_LOW));
+      low_next = write_merge(low_next, wdata_i, wstrb_i, sl_cfg_mask(SL_CFG_LOW));
     end
   end
 
@@ -205,12 +193,13 @@ module sid_host_axis
       irq_enable_q <= '0;
     end else begin
       if (wr_irq_status_i) begin
-        irq_status_q <= (irq_status_q & ~AX_IRQ_W'(merge('0, wdata_i, wstrb_i, '1))) | irq_events;
+        irq_status_q <= (irq_status_q & ~AX_IRQ_W'(write_merge('0, wdata_i, wstrb_i, '1)))
+            | irq_events;
       end else begin
         irq_status_q <= irq_status_q | irq_events;
       end
       if (wr_irq_enable_i) begin
-        irq_enable_q <= AX_IRQ_W'(merge(sid_word_t'(irq_enable_q), wdata_i, wstrb_i, '1));
+        irq_enable_q <= AX_IRQ_W'(write_merge(sid_word_t'(irq_enable_q), wdata_i, wstrb_i, '1));
       end
     end
   end

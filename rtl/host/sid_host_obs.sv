@@ -38,18 +38,6 @@ module sid_host_obs
   sid_word_t cfg_q[NUM_OBS][RES_CFG_WORDS-1];
   sid_word_t block_value[NUM_OBS][BLOCK_WORDS];
 
-  function automatic sid_word_t merge(input sid_word_t old_value, input sid_word_t new_value,
-                                      input logic [3:0] strobe, input sid_word_t mask);
-    sid_word_t result;
-    result = old_value;
-    for (int byte_index = 0; byte_index < 4; byte_index++) begin
-      if (strobe[byte_index]) begin
-        result[8*byte_index+:8] = new_value[8*byte_index+:8];
-      end
-    end
-    return result & mask;
-  endfunction
-
   // decode, words 7 and 15 reserved
   assign slot = offset_i[6+:SLOT_W];
   assign block_word = offset_i[5:2];
@@ -83,7 +71,7 @@ module sid_host_obs
     end else if (write_i && decode == DEC_CFG) begin
       for (int word = 0; word < RES_CFG_WORDS - 1; word++) begin
         if (block_word == 4'(word)) begin
-          cfg_q[slot][word] <= merge(cfg_q[slot][word], wdata_i, wstrb_i, res_cfg_mask(word));
+          cfg_q[slot][word] <= write_merge(cfg_q[slot][word], wdata_i, wstrb_i, res_cfg_mask(word));
         end
       end
     end

@@ -106,18 +106,6 @@ module sid_host_res
     return {sum, carry};
   endfunction
 
-  function automatic sid_word_t merge(input sid_word_t old_value, input sid_word_t new_value,
-                                      input logic [3:0] strobe, input sid_word_t mask);
-    sid_word_t result;
-    result = old_value;
-    for (int byte_index = 0; byte_index < 4; byte_index++) begin
-      if (strobe[byte_index]) begin
-        result[8*byte_index+:8] = new_value[8*byte_index+:8];
-      end
-    end
-    return result & mask;
-  endfunction
-
   // decode
   assign set_index = offset_i[2+:RES_W];
   assign block_index = offset_i[6+:RES_W];
@@ -167,11 +155,11 @@ module sid_host_res
       end
     end else if (write_i) begin
       if (decode == DEC_PERIOD) begin
-        period_q <=
-            RES_PERIOD_W'(merge(sid_word_t'(period_q), wdata_i, wstrb_i, sid_word_t'(PERIOD_MASK)));
+        period_q <= RES_PERIOD_W'(write_merge(sid_word_t'(period_q), wdata_i, wstrb_i,
+                                              sid_word_t'(PERIOD_MASK)));
       end
       if (decode == DEC_SET) begin
-        set_q[set_index] <= merge(set_q[set_index], wdata_i, wstrb_i, RES_SET_MASK);
+        set_q[set_index] <= write_merge(set_q[set_index], wdata_i, wstrb_i, RES_SET_MASK);
       end
     end
   end
@@ -180,7 +168,7 @@ module sid_host_res
     if (!presetn_i) begin
       ampl_q <= '0;
     end else if (write_i && decode == DEC_AMPL) begin
-      ampl_q <= RES_AMPL_W'(merge(sid_word_t'(ampl_q), wdata_i, wstrb_i, '1));
+      ampl_q <= RES_AMPL_W'(write_merge(sid_word_t'(ampl_q), wdata_i, wstrb_i, '1));
     end
   end
 
@@ -261,7 +249,7 @@ module sid_host_res
       for (int word = 0; word < RES_CFG_WORDS - 1; word++) begin
         if (block_word == 4'(word)) begin
           cfg_q[block_index][word] <=
-              merge(cfg_q[block_index][word], wdata_i, wstrb_i, res_cfg_mask(word));
+              write_merge(cfg_q[block_index][word], wdata_i, wstrb_i, res_cfg_mask(word));
         end
       end
     end
