@@ -3,12 +3,15 @@
 
 import argparse
 import concurrent.futures
+import functools
 import fcntl
 import heapq
 import itertools
 import os
 import pathlib
+import re
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
@@ -31,10 +34,81 @@ def read_list(path):
         extra = fields[3:]
         c_files = [word for word in extra if word.endswith(".c")]
         random_init = [word.split("=", 1)[1] for word in extra if word.startswith("@random_init=")]
+        shard_of = [word.split("=", 1)[1] for word in extra if word.startswith("@shard_of=")]
         plusargs = [word for word in extra if not word.endswith(".c") and not word.startswith("@")]
         tests.append(dict(name=name, flist=flist, top=top, c_files=c_files, plusargs=plusargs,
-                          random_init=random_init[0] if random_init else ""))
+                          random_init=random_init[0] if random_init else "",
+                          group=shard_of[0] if shard_of else ""))
     return tests
+
+
+NUMBER_RE = re.compile(r"-?\d+(?:\.\d+)?")
+LIMIT_RE = re.compile(r"\(limit (-?\d+(?:\.\d+)?)\)")
+
+
+def combine_shards(group, logs):
+    """The figures of a test run as shards: of each line that names the group, the largest value
+    where the line gives a largest value and the sum otherwise. Returns the lines and the faults:
+    a shard without a line that the others print, or a largest value above its limit."""
+    forms = []
+    seen = []
+    for log in logs:
+        text = log.read_text() if log.exists() else ""
+        found = {}
+        for line in text.splitlines():
+            if line.startswith(f"{group}: "):
+                form = NUMBER_RE.sub("#", line)
+                if form not in found:
+                    found[form] = NUMBER_RE.findall(line)
+        seen.append(found)
+        forms += [form for form in found if form not in forms]
+    lines = []
+    faults = []
+    for form in forms:
+        missing = [log.name for log, found in zip(logs, seen) if form not in found]
+        if missing:
+            faults.append(f"no line '{form}' in {', '.join(missing)}")
+            continue
+        columns = zip(*(found[form] for found in seen))
+        largest = "largest" in form
+        values = []
+        for column in columns:
+            numbers = [float(number) for number in column]
+            total = max(numbers) if largest else sum(numbers)
+            places = max(len(number.partition(".")[2]) for number in column)
+            values.append(f"{total:.{places}f}")
+        numbers = iter(values)
+        line = NUMBER_RE.sub(lambda _: next(numbers), form.replace("#", "0"))
+        lines.append(line)
+        limit = LIMIT_RE.search(line)
+        if largest and limit and float(values[0]) > float(limit[1]):
+            faults.append(f"over the limit: {line}")
+    if not forms:
+        faults.append(f"no line of {group} in any shard")
+    return lines, faults
+
+
+def judge_groups(tests, outcomes, build):
+    """One more outcome per simulator for each test run as shards, from the shards' logs."""
+    groups = {}
+    for test in tests:
+        if test["group"]:
+            groups.setdefault(test["group"], []).append(test["name"])
+    for group, names in groups.items():
+        for simulator in ("sim", "verilator"):
+            keys = [f"{simulator}:{name}" for name in names]
+            if not any(key in outcomes for key in keys):
+                continue
+            logs = [outcomes.get(key, (None, None))[1] or build / f"{key}.missing"
+                    for key in keys]
+            lines, faults = combine_shards(group, logs)
+            summary = [f"{group} over {len(keys)} shards ({', '.join(names)}):"]
+            summary += [f"  {line}" for line in lines] + [f"  fault: {fault}" for fault in faults]
+            log = build / f"{'sim' if simulator == 'sim' else 'vl'}_{group}.log"
+            log.write_text("\n".join(summary) + "\n")
+            print("\n".join(f"{simulator}: {line}" for line in summary))
+            passed = not faults and all(outcomes.get(key, (False,))[0] for key in keys)
+            outcomes[f"{simulator}:{group}"] = (passed, log)
 
 
 def read_known(path):
@@ -195,6 +269,96 @@ def coverage_config(build):
     return path
 
 
+DEFINITION_RE = re.compile(r"^[A-Za-z].*?\b(\w+)\([^;]*\) \{$", re.MULTILINE)
+RUNTIME_RE = re.compile(r"^VM_GLOBAL_(?:FAST|SLOW) \+= \\\n((?:  \S+ \\\n)*)", re.MULTILINE)
+LIST_RE = re.compile(r"^(VM_CLASSES_(?:FAST|SLOW)) \+= \\\n((?:  \S+ \\\n)*)", re.MULTILINE)
+
+
+def test_process(path):
+    """Whether a generated file holds nothing but the coroutines of initial blocks, the test
+    programs of a testbench."""
+    names = DEFINITION_RE.findall(path.read_text())
+    return bool(names) and all("___eval_initial__TOP__Vtiming" in name for name in names)
+
+
+def pack(files, bins):
+    """Files into at most the given number of groups of about equal size, largest first."""
+    groups = [[0, []] for _ in range(max(1, min(bins, len(files))))]
+    for size, name in sorted(files, reverse=True):
+        smallest = min(groups, key=lambda group: group[0])
+        smallest[0] += size
+        smallest[1].append(name)
+    return [names for _, names in groups if names]
+
+
+def group_sources(mdir, model, groups):
+    """Join the generated files into groups that the compile takes as one file each, as
+    --output-groups does, but keep the test programs apart and compile them on the slow path.
+    The design's evaluation takes nearly all of a run's time. The test programs are most of the
+    code of the larger testbenches and compile in a third of the time without optimization: the
+    top-level model took 743 s of processor time instead of 2,010, and its runs took as long."""
+    classes = mdir / f"{model}_classes.mk"
+    text = classes.read_text()
+    lists = {name: body.split() for name, body in LIST_RE.findall(text)}
+    lists = {name: [word for word in words if word != "\\"] for name, words in lists.items()}
+    fast = []
+    slow = []
+    alone = {"fast": [], "slow": []}
+    for name in lists.get("VM_CLASSES_FAST", []):
+        path = mdir / f"{name}.cpp"
+        if name.endswith("__main") or not path.exists():
+            alone["fast"].append(name)
+            continue
+        entry = (path.stat().st_size, name)
+        (slow if test_process(path) else fast).append(entry)
+    for name in lists.get("VM_CLASSES_SLOW", []):
+        path = mdir / f"{name}.cpp"
+        if not path.exists():
+            alone["slow"].append(name)
+            continue
+        slow.append((path.stat().st_size, name))
+    # a byte on the slow path costs about half as much as one on the fast path
+    fast_cost = sum(size for size, _ in fast)
+    slow_cost = sum(size for size, _ in slow) / 2
+    fast_bins = max(1, round(groups * fast_cost / max(1, fast_cost + slow_cost)))
+    written = {}
+    for kind, files, bins in (("fast", fast, fast_bins), ("slow", slow, groups - fast_bins)):
+        written[kind] = list(alone[kind])
+        for index, names in enumerate(pack(files, bins)):
+            group = f"{model}__group_{kind}_{index}"
+            (mdir / f"{group}.cpp").write_text("".join(f'#include "{name}.cpp"\n'
+                                                       for name in names))
+            written[kind].append(group)
+
+    def replace(match):
+        kind = "fast" if match[1].endswith("FAST") else "slow"
+        return f"{match[1]} += \\\n" + "".join(f"  {name} \\\n" for name in written[kind])
+
+    classes.write_text(LIST_RE.sub(replace, text))
+
+
+def take_runtime(mdir, model, shared, make_options, timeout, niceness):
+    """Copy the simulator's run-time objects from the first build with the same options, or
+    compile them here and keep them for the builds that follow. Every model links the same
+    objects, which took about 30 s of processor time in each build."""
+    text = (mdir / f"{model}_classes.mk").read_text()
+    objects = [f"{name}.o" for match in RUNTIME_RE.finditer(text) for name in match[1].split()
+               if name != "\\"]
+    shared.mkdir(parents=True, exist_ok=True)
+    with open(shared / "lock", "a", encoding="utf-8") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if all((shared / name).exists() for name in objects):
+            for name in objects:
+                shutil.copy(shared / name, mdir / name)
+            return subprocess.CompletedProcess([], 0, "", "")
+        result = run_group(["make", "-C", str(mdir), "-f", f"{model}.mk", *make_options,
+                            *objects], timeout, niceness)
+        if result.returncode == 0:
+            for name in objects:
+                shutil.copy(mdir / name, shared / name)
+        return result
+
+
 def build_verilator(key, test, build, timeout, jobs, niceness, coverage, optimize):
     mdir = build / f"vl_{key}"
     model = f"V{test['top']}"
@@ -204,7 +368,7 @@ def build_verilator(key, test, build, timeout, jobs, niceness, coverage, optimiz
     verilate = [
         "verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
         "-Wno-style", "-O1", "--x-assign", "unique", "--x-initial", "unique",
-        "--verilate-jobs", str(min(jobs, 4)), "--output-groups", str(2 * jobs),
+        "--verilate-jobs", str(min(jobs, 4)),
         "-f", test["flist"], "--top-module", test["top"], "-Mdir", str(mdir),
         *test["c_files"],
     ]
@@ -217,6 +381,7 @@ def build_verilator(key, test, build, timeout, jobs, niceness, coverage, optimiz
     levels = ["OPT_FAST=-O1"] if optimize else ["OPT_FAST=-O0", "OPT_GLOBAL=-O0"]
     compile_model = ["make", "-C", str(mdir), "-f", f"{model}.mk", "-j", str(jobs), *levels,
                      model]
+    shared = build / "vl_runtime" / ("optimized" if optimize else "plain")
     log = build / f"vl_build_{key}.log"
     # runs that share a machine can take turns at the build, which needs several gigabytes
     lock_path = os.environ.get("VERILATOR_BUILD_LOCK")
@@ -224,8 +389,14 @@ def build_verilator(key, test, build, timeout, jobs, niceness, coverage, optimiz
     text = ""
     try:
         start = time.monotonic()
-        for step in (verilate, compile_model):
-            result = run_group(step, max(1.0, timeout - (time.monotonic() - start)), niceness)
+        for step in (verilate, "runtime", compile_model):
+            left = max(1.0, timeout - (time.monotonic() - start))
+            if step == "runtime":
+                group_sources(mdir, model, 2 * jobs)
+                result = take_runtime(mdir, model, shared, ["-j", str(jobs), *levels], left,
+                                      niceness)
+            else:
+                result = run_group(step, left, niceness)
             text += result.stdout + result.stderr
             if result.returncode != 0:
                 break
@@ -274,6 +445,8 @@ def main():
     parser.add_argument("--nice", type=int, default=5)
     parser.add_argument("--times", default="dv/test_times.txt")
     parser.add_argument("--write-times", default="")
+    parser.add_argument("--stop-after-failure", action="store_true",
+                        help="shortest runs first, and none started after a run that failed")
     options = parser.parse_args()
 
     template = os.environ.get("SIM_TEMPLATE")
@@ -282,10 +455,12 @@ def main():
 
     build = ROOT / options.build
     build.mkdir(parents=True, exist_ok=True)
+    # run-time objects of an earlier run may come from another simulator version
+    shutil.rmtree(build / "vl_runtime", ignore_errors=True)
     tests = read_list(ROOT / options.list)
     if options.only:
         names = options.only.split(",")
-        tests = [test for test in tests if test["name"] in names]
+        tests = [test for test in tests if test["name"] in names or test["group"] in names]
     known = read_known(ROOT / options.known)
     if not tests:
         sys.exit("no test selected")
@@ -296,8 +471,43 @@ def main():
     measured = {}
     coverage = coverage_config(build) if os.environ.get("COVERAGE") else None
 
+    # a shard missing from the table counts as its share of the whole test's time
+    shards = {}
+    for test in tests:
+        if test["group"]:
+            shards.setdefault(test["group"], []).append(test["name"])
+    for group, names in shards.items():
+        for simulator in ("sim", "verilator"):
+            whole = expected_times.get(f"{simulator}:{group}")
+            for name in names:
+                if whole is not None and f"{simulator}:{name}" not in expected_times:
+                    expected_times[f"{simulator}:{name}"] = whole / len(names)
+
     def weight(key, default=30.0):
         return expected_times.get(key, default)
+
+    # A mutant is caught by any failing run, so its runs go shortest first and stop at the
+    # first failure that ran to a verdict; a run that timed out or a listed known failure does
+    # not stop the others.
+    stop = threading.Event()
+
+    def run_unless_stopped(key, function, *args):
+        if stop.is_set():
+            return None, None
+        ok, log = function(*args)
+        text = log.read_text() if log.exists() else ""
+        if (not ok and key not in known and "timed out after" not in text
+                and any(mark in text for mark in ("TEST FAILED", "ssert", "watchdog"))):
+            stop.set()
+        return ok, log
+
+    def run_weight(key):
+        return -weight(key) if options.stop_after_failure else weight(key)
+
+    def runner(function, key):
+        if not options.stop_after_failure:
+            return (function,)
+        return (functools.partial(run_unless_stopped, key), function)
 
     def binary_key(test):
         return f"{test['top']}_{pathlib.Path(test['flist']).stem}"
@@ -343,8 +553,9 @@ def main():
         futures = {}
         for test in tests:
             name = f"sim:{test['name']}"
-            futures[pool.submit(weight(name), timed, measured, name, run_sim, test, build,
-                                template, options.seed, options.timeout, niceness())] = name
+            futures[pool.submit(run_weight(name), timed, measured, name, *runner(run_sim, name), test,
+                                build, template, options.seed, options.timeout,
+                                niceness())] = name
         for done in concurrent.futures.as_completed(build_futures):
             key = build_futures[done]
             binary = done.result()
@@ -352,22 +563,27 @@ def main():
                 if binary_key(test) != key:
                     continue
                 name = f"verilator:{test['name']}"
-                futures[pool.submit(weight(name), timed, measured, name, run_verilator, test,
-                                    binary, build, options.seed, options.timeout,
-                                    niceness(key))] = name
+                futures[pool.submit(run_weight(name), timed, measured, name,
+                                    *runner(run_verilator, name), test, binary, build, options.seed,
+                                    options.timeout, niceness(key))] = name
         for future, name in futures.items():
             outcomes[name] = future.result()
     finally:
         pool.close()
 
+    judge_groups(tests, outcomes, build)
     write_times(build / "times.txt", measured, "seconds per build and run of the last run")
     if options.write_times:
         write_times(ROOT / options.write_times, measured,
                     "seconds per build and run, written by dv/run_tests.py --write-times")
 
-    passed = failed = expected = 0
+    passed = failed = expected = skipped = 0
     for key in sorted(outcomes):
         ok, log = outcomes[key]
+        if log is None:
+            print(f"{'NOT RUN (an earlier run failed)':32s} {key}")
+            skipped += 1
+            continue
         if key in known:
             expected += 1
             state = "PASS (listed as known failure)" if ok else "KNOWN FAILURE"
@@ -381,8 +597,10 @@ def main():
         else:
             failed += 1
     print(f"known failures run: {expected} (see README, known issues)")
+    if skipped:
+        print(f"not run after a failure: {skipped}")
     print(f"{passed} passed, {failed} failed")
-    return 1 if failed else 0
+    return 1 if failed or skipped else 0
 
 
 if __name__ == "__main__":

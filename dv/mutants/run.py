@@ -10,6 +10,8 @@ import subprocess
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv"))
+from run_tests import read_times  # noqa: E402
 # a mutated line that moved by at most this many lines is still the same line
 MOVE_LIMIT = 40
 TABLE = pathlib.Path(__file__).resolve().parent / "mutants.tsv"
@@ -43,7 +45,8 @@ def run_one(row, build, timeout):
     lines[index] = indent + new + "\n"
     target.write_text("".join(lines))
     command = [sys.executable, "dv/run_tests.py", "--only", test, "--no-verilator",
-               "--build", "build/mut", "--jobs", "1", "--timeout", str(timeout)]
+               "--build", "build/mut", "--jobs", "1", "--timeout", str(timeout),
+               "--stop-after-failure"]
     result = subprocess.run(command, cwd=copy, capture_output=True, text=True)
     logs = list((copy / "build/mut").glob("sim_*.log"))
     text = "".join(log.read_text() for log in logs)
@@ -82,10 +85,16 @@ def main():
                        if line.strip() and not line.startswith("#")}
     build = ROOT / options.build
     build.mkdir(parents=True, exist_ok=True)
+    # the mutants with the longest runs start first, so that none of them is left running alone
+    # at the end; the results are printed in the order of the table
+    times = read_times(ROOT / "dv/test_times.txt")
+    order = sorted(rows, key=lambda row: -sum(times.get(f"sim:{test}", 30.0)
+                                               for test in row[7].split(",")))
     killed = failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        for ident, state, detail in pool.map(lambda row: run_one(row, build, options.timeout),
-                                             rows):
+        results = dict(zip((row[0] for row in order),
+                           pool.map(lambda row: run_one(row, build, options.timeout), order)))
+        for ident, state, detail in (results[row[0]] for row in rows):
             note = ""
             if state == "killed":
                 killed += 1
