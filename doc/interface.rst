@@ -1266,6 +1266,8 @@ extrapolation applies to theta and so to VERTEX; OUT is a prediction for the tim
 applied and leads theta by the capped speed times ADVANCE + L. Theta and omega are the values
 present in the cycle of the event. When both events fall in the same cycle (synchronous mode) the
 PAIR_PARK request uses the vertex of that sample event.
+A core reset sets VERTEX, OUT and the tag of OUT of every axis to zero, so a PAIR_PARK request
+made in asynchronous mode before the axis's first sample event uses angle 0.
 
 Both angles are formed on one shared multiplier that takes one angle per cycle, vertices first and
 lowest axis first, three cycles from issue to result. Requests go to the CORDIC one per cycle on

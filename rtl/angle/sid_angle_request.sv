@@ -281,8 +281,14 @@ module sid_angle_request
   assign select_pair = select[0] ? PAIR_OUT : PAIR_PARK;
   assign load = !req_valid_o || req_ready_i;
 
+  // An asynchronous job event can ask for the Park pair before the axis's first vertex, so the
+  // angles in hand start from zero rather than from an unknown value.
   always_ff @(posedge clk_i) begin
-    if (write_valid) begin
+    if (!rst_ni) begin
+      vertex_angle_q <= '{default: '0};
+      out_angle_q <= '{default: '0};
+      out_tag_q <= '{default: '0};
+    end else if (write_valid) begin
       if (write_kind == KIND_VERTEX) begin
         vertex_angle_q[write_axis] <= write_angle;
       end else begin
