@@ -5291,6 +5291,21 @@ Tracking is specified for PRM_TIMER up to the sample interval N, which is 2P for
 SMP_PERIOD, P for SMP_BOTH and P/2 for SMP_QUAD. With a longer timer period the observer still runs
 and re-seeds at every job that follows a lost sample, and its figures are not specified.
 
+On a sensorless axis PRM_TS is the sample interval N in both modes, because the observer takes one
+step per sample. The PI integrators step at every job, so under asynchronous sampling KI and KB are
+set per timer period, KI x PRM_TIMER / N for a gain designed per sample interval.
+
+In asynchronous mode the Park pair of a job is requested at its job event with the latest VERTEX,
+while the slot takes the latest samples delivered before the issue. A sample event whose delivery
+falls between the job event and the issue therefore gives the job samples one interval newer than its
+Park pair. The window is the cycles from the job event to the issue, about 30 cycles before each
+sample event, and the error is one sample interval of rotation (1.9 degrees at a back EMF of 0.3 per
+unit with N = 2000). A loop timer whose events stay out of that window avoids it.
+
+In asynchronous mode the jobs of the loop timer before the first settled delivery after an enable are
+check skips. MISSED_LIMIT must therefore exceed the timer periods from the enable to the first
+settled sample, or be written once the axis runs.
+
 A rising ``angle.valid[n]`` raises a restart request (see Integrator flags), because the gates were
 off while the angle was not valid.
 

@@ -743,12 +743,25 @@ with PSLVERR whose setup cycle breaks the named rule of the specification.
      - ``cover_sls_mode_off_parked``
    * - SLS-8
      - Every refusal of the sensorless registers: SENSORLESS changed while enabled, with
-       RES_SOURCE, with LEND, with an asynchronous active set, the commit of an asynchronous set
-       on a sensorless axis, and HANDOVER not above LOW; the masks, read-only and unmapped words
-       of the new blocks; each reset alone in mid-run and an access in the first cycle after it.
+       RES_SOURCE, with LEND, and HANDOVER not above LOW; SENSORLESS taken with an asynchronous
+       active set and with a pending asynchronous commit, and the commit of an asynchronous set on
+       a sensorless axis taken; the masks, read-only and unmapped words of the new blocks; each
+       reset alone in mid-run and an access in the first cycle after it.
      - ``top_sl_refusals``, ``top_sl_resets``
      - ``cover_sls_refuse_enable``, ``cover_sls_refuse_res_source``, ``cover_sls_refuse_lend``,
-       ``cover_sls_refuse_async``, ``cover_sls_refuse_commit``, ``cover_sls_refuse_order``
+       ``cover_sls_take_async``, ``cover_sls_take_commit``, ``cover_sls_refuse_order``
+   * - SLS-9
+     - Asynchronous sampling on a sensorless PI axis at a back EMF of 0.3 per unit, started in
+       FORCED and handed over, with PRM_TIMER at half the sample interval and at the interval:
+       jobs on the loop timer, ``job.observe`` on fresh samples only, every sample observed once
+       and one slot update per sample (UPDATES), no re-seed, the age of every job from the window
+       centre of the samples it carries, the angle error within 2 degrees, the speed within 1%,
+       the iq step settled as on the encoder axis, no trip and no missed-deadline cause. With
+       PRM_TIMER at 1.5 intervals the re-seed follows every lost sample and the axis does not trip.
+       A timer event 10 cycles before a sample event at a back EMF of 0.45 per unit: known pairs
+       from the first job after the enable, and the angle error within 2 degrees.
+     - ``top_sl_async``, ``top_sl_async_edge``
+     - ``cover_sls_job_reseed``, ``cover_sls_slot_update``, ``cover_sls_slot_valid``
 
 Sensorless observer in its units and in the closed loop
 =======================================================
@@ -798,6 +811,23 @@ against the rotor at the job's window centre.
        valid, the resolver domain enabled for sensorless axes.
      - ``sched``, ``pwm``, ``pm``
      - ``make formal-sched-safety`` (gate-skip properties), ``make formal-pm-enables``
+   * - SLU-8
+     - Asynchronous sampling on a sensorless axis in the scheduler. With the loop timer at half the
+       sample interval every second job observes and each sample gives one observing job. At the
+       interval every job observes, also on samples delivered while it waits for its pairs. At 1.5
+       intervals every job observes and the jobs after two deliveries re-seed. A restart job
+       without fresh samples runs without the observer and the next observing job re-seeds, and a
+       restart job with fresh samples observes. In synchronous mode every job observes and a
+       delivery outside a slot does not re-seed.
+     - ``sched_obs_async``, ``sched``
+     - ``cover_slu_job_stale``, ``cover_slu_job_lost``
+   * - SLU-9
+     - Host registers of a sensorless axis: SENSORLESS refused while enabled, with RES_SOURCE and
+       with LEND, and taken with an asynchronous active set and with an asynchronous commit
+       pending. The commit of an asynchronous set to a sensorless axis is taken with its re-arm and
+       applied.
+     - ``host``, ``host_seed11``
+     - none, the rules are stated on the registers by ``sid_host_checker`` in every run
    * - SLU-5
      - Angle error at constant speed from the handover speed to a back EMF of 0.45 per unit in both
        directions, with matched parameters and with R 20% high and Ld, Lq 10% low; speed within 1%.

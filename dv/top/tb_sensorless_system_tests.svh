@@ -1183,7 +1183,8 @@ task automatic test_sl_refusals();
   res_expect_refused(axis_addr(0, AX_CTRL), 32'h1 << AX_CTRL_LEND, 4'b0010,
                      "LEND set by byte 1 on a sensorless axis");
 
-  // SENSORLESS against asynchronous sampling of the active set, and its commit
+  // SENSORLESS with asynchronous sampling: taken on an active asynchronous set, with a pending
+  // commit of one, and the commit of one on a sensorless axis
   mode = '0;
   mode.async_enable = 1'b1;
   bus_write(shadow_addr(2, PRM_MODE), 32'(mode));
@@ -1191,21 +1192,36 @@ task automatic test_sl_refusals();
   wait_commit_bus(2);
   bus_read(active_addr(2, PRM_MODE), data);
   check(data == 32'(mode), $sformatf("axis 2 active PRM_MODE %08h after its commit", data));
-  res_expect_refused(axis_addr(2, AX_CTRL), sl_ctrl(1'b0), 4'hf,
-                     "SENSORLESS with async_enable active");
+  res_expect_taken(axis_addr(2, AX_CTRL), sl_ctrl(1'b0), "SENSORLESS with async_enable active");
+  sls_expect_read(axis_addr(2, AX_CTRL), sl_ctrl(1'b0), "SENSORLESS with async_enable active");
+  res_expect_taken(axis_addr(2, AX_CTRL), 32'h0, "SENSORLESS cleared on axis 2");
   bus_write(shadow_addr(2, PRM_MODE), 32'h0);
   res_expect_taken(axis_addr(2, AX_CMD), 32'h1 << AX_CMD_COMMIT, "synchronous set on axis 2");
   wait_commit_bus(2);
-  res_expect_taken(axis_addr(2, AX_CTRL), sl_ctrl(1'b0), "SENSORLESS with the synchronous set");
+  bus_write(shadow_addr(2, PRM_MODE), 32'(mode));
+  res_expect_taken(axis_addr(2, AX_CMD), 32'h1 << AX_CMD_COMMIT, "async commit on axis 2");
+  res_expect_taken(axis_addr(2, AX_CTRL), sl_ctrl(1'b0), "SENSORLESS with an async commit pending");
+  bus_read(axis_addr(2, AX_CMD), data);
+  check(data[AX_CMD_COMMIT], "the async commit of axis 2 was applied before SENSORLESS was written");
+  wait_commit_bus(2);
+  sls_expect_read(axis_addr(2, AX_CTRL), sl_ctrl(1'b0), "SENSORLESS with an async commit pending");
+  sls_expect_read(active_addr(2, PRM_MODE), 32'(mode), "async set applied on a sensorless axis");
+  bus_write(shadow_addr(2, PRM_MODE), 32'h0);
+  res_expect_taken(axis_addr(2, AX_CMD), 32'h1 << AX_CMD_COMMIT,
+                   "synchronous commit on a sensorless axis");
+  wait_commit_bus(2);
   bus_write(shadow_addr(2, PRM_MODE), 32'(mode));
   bus_transfer(1'b1, axis_addr(2, AX_CMD), 32'h1 << AX_CMD_COMMIT, 4'hf, unused, slverr);
   bus_read(axis_addr(2, AX_CMD), data);
-  check(slverr && !data[AX_CMD_COMMIT], $sformatf(
-        "commit of an async set on a sensorless axis: PSLVERR %0b, AX_CMD %08h", slverr, data));
-  wait_cycles(2000);
-  bus_read(active_addr(2, PRM_MODE), data);
-  check(data == 32'h0, $sformatf("axis 2 active PRM_MODE %08h after a refused commit", data));
+  note($sformatf("commit of an async set on a sensorless axis: PSLVERR %0b, AX_CMD %08h", slverr,
+                 data));
+  check(!slverr, "commit of an async set on a sensorless axis refused");
+  wait_commit_bus(2);
+  sls_expect_read(active_addr(2, PRM_MODE), 32'(mode), "async commit on a sensorless axis");
+  sls_expect_read(axis_addr(2, AX_CTRL), sl_ctrl(1'b0), "AX_CTRL after the async commit");
   bus_write(shadow_addr(2, PRM_MODE), 32'h0);
+  res_expect_taken(axis_addr(2, AX_CMD), 32'h1 << AX_CMD_COMMIT, "synchronous set on axis 2 again");
+  wait_commit_bus(2);
 
   // HANDOVER and LOW: refused whenever HANDOVER is not 0 and LOW >= HANDOVER
   res_expect_taken(sl_addr(0, SL_CFG_HANDOVER), 32'd100, "HANDOVER 100, LOW 0");

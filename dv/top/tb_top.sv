@@ -637,6 +637,7 @@ module tb_top;
   `include "tb_sensorless_tests.svh"
   `include "tb_sensorless_model_tests.svh"
   `include "tb_sensorless_system_tests.svh"
+  `include "tb_sensorless_async_tests.svh"
 
   initial begin
     rst_n   = 1'b0;
