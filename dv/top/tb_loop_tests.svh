@@ -726,21 +726,21 @@ task automatic job_monitor();
       logic [31:0] again;
       logic [31:0] samples[CH_PER_AXIS];
       if (!monitor_mask[axis]) continue;
-      bus_read(status_addr(axis, ST_DP_FIRST + 7), count);
+      bus_read_background(status_addr(axis, ST_DP_FIRST + 7), count);
       if (!sb_tracking[axis]) begin
         sb_jobs[axis] = count;
         sb_tracking[axis] = 1'b1;
         continue;
       end
       if (count == sb_jobs[axis]) continue;
-      bus_read(status_addr(axis, ST_PWM_FIRST + 2), compare01);
-      bus_read(status_addr(axis, ST_PWM_FIRST + 3), compare2);
+      bus_read_background(status_addr(axis, ST_PWM_FIRST + 2), compare01);
+      bus_read_background(status_addr(axis, ST_PWM_FIRST + 3), compare2);
       for (int word = 0; word < 7; word++)
-      bus_read(status_addr(axis, ST_DP_FIRST + word), words[word]);
+      bus_read_background(status_addr(axis, ST_DP_FIRST + word), words[word]);
       for (int c = 0; c < CH_PER_AXIS; c++)
-      bus_read(status_addr(axis, ST_SDM_FIRST + 4 + c), samples[c]);
-      bus_read(status_addr(axis, ST_SCHED_FIRST + 3), latency);
-      bus_read(status_addr(axis, ST_DP_FIRST + 7), again);
+      bus_read_background(status_addr(axis, ST_SDM_FIRST + 4 + c), samples[c]);
+      bus_read_background(status_addr(axis, ST_SCHED_FIRST + 3), latency);
+      bus_read_background(status_addr(axis, ST_DP_FIRST + 7), again);
       words[7] = count;
       if (again != count) begin
         // a job finished while the words were read; score from the next one

@@ -1741,6 +1741,7 @@ task automatic res_reader_start(input logic [PADDR_W-1:0] addr);
       while (res_reader_busy) begin
         logic [31:0] unused;
         logic error;
+        bus_background_turn();
         bus_read_raw(addr, unused, error);
       end
     end

@@ -381,7 +381,10 @@ function automatic real sl_profile_next(input real speed, input int axis, input 
   return speed;
 endfunction
 
+// The profile steps 1 ps past the falling edge, because the monitors read the plant's speed at
+// that edge.
 always @(negedge clk) begin
+  #(1ps);
   if (sl_profile_on[0])
     g_axis[0].u_plant.speed = sl_profile_next(
       g_axis[0].u_plant.speed, 0, g_axis[0].u_plant.pole_pairs

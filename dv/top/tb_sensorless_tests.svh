@@ -551,8 +551,8 @@ initial begin
     real id_ref;
     real iq_ref;
     while (!slt_drive_on) @(slt_drive_kick);
-    bus_read(sl_addr(slt_drive_axis, 8 + SL_ST_STATE), state);
-    bus_read(sl_addr(slt_drive_axis, 8 + SL_ST_SPEED), speed);
+    bus_read_background(sl_addr(slt_drive_axis, 8 + SL_ST_STATE), state);
+    bus_read_background(sl_addr(slt_drive_axis, 8 + SL_ST_SPEED), speed);
     id_ref = 0.0;
     iq_ref = 0.0;
     if (state[1:0] == 2'd1) begin
@@ -566,8 +566,10 @@ initial begin
     end
     id_ref = slt_toward(from_q15(sb_ref[slt_drive_axis][15:0]), id_ref, SLT_DRIVE_SLEW);
     iq_ref = slt_toward(from_q15(sb_ref[slt_drive_axis][31:16]), iq_ref, SLT_DRIVE_SLEW);
-    if ({q15(iq_ref), q15(id_ref)} != sb_ref[slt_drive_axis])
+    if ({q15(iq_ref), q15(id_ref)} != sb_ref[slt_drive_axis]) begin
+      bus_background_turn();
       set_reference(slt_drive_axis, id_ref, iq_ref);
+    end
     wait_cycles(SLT_INTERVAL / 2);
   end
 end
@@ -842,6 +844,7 @@ task automatic test_sl_start();
   slt_bring_up(0, slt_axis_default(0), sl);
   slt_drive_start(0, slt_speed_of_emf(SLT_EMF_STEP));
   slt_wait_mode(0, 2'd2, 600 * SLT_INTERVAL, "start");
+  plant_settle();
   note($sformatf(
        "start: handover %0d samples after the enable at %.4f pu, rotor %.4f pu",
        slt_handover_sample[0] - slt_enabled_sample[0],
@@ -854,8 +857,10 @@ task automatic test_sl_start();
 
   // to speed on the speed loop
   limit = 400;
+  plant_settle();
   while (magnitude_of(slt_plant_speed_pu(0) - slt_speed_of_emf(SLT_EMF_STEP)) > 0.01 && limit > 0) begin
     slt_wait_samples(0, 10);
+    plant_settle();
     limit -= 10;
   end
   speed = slt_plant_speed_pu(0);
@@ -936,6 +941,7 @@ task automatic test_sl_reverse();
   slt_drive_start(0, 0.25);
   slt_wait_mode(0, 2'd2, 600 * SLT_INTERVAL, "reverse: start");
   slt_wait_samples(0, 120);
+  plant_settle();
   note($sformatf("reverse: running at %.4f pu", slt_plant_speed_pu(0)));
 
   // the forced target turns negative before the speed loop brakes
@@ -944,12 +950,15 @@ task automatic test_sl_reverse();
   slt_drive_limit = 0.1;
   slt_drive_speed = reverse_speed;
   slt_wait_mode(0, 2'd1, 200 * SLT_INTERVAL, "reverse: stop");
+  plant_settle();
   note($sformatf("reverse: FORCED at %.4f pu", slt_plant_speed_pu(0)));
   slt_drive_limit = SLT_RUN_CURRENT;
   slt_wait_mode(0, 2'd2, 600 * SLT_INTERVAL, "reverse: handover backward");
+  plant_settle();
   note($sformatf("reverse: OBSERVER again at %.4f pu", slt_plant_speed_pu(0)));
   slt_wait_samples(0, 120);
   slt_drive_on = 1'b0;
+  plant_settle();
   note($sformatf("reverse: running at %.4f pu", slt_plant_speed_pu(0)));
   check(slt_plant_speed_pu(0) < -0.15, $sformatf(
         "reverse: rotor at %.4f pu after the reversal", slt_plant_speed_pu(0)));

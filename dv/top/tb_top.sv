@@ -546,6 +546,19 @@ module tb_top;
     bus_errors.delete(ticket);
   endtask
 
+  // Background requesters (the job monitor, the drive software of the sensorless tests and the
+  // background reader) ask 2 ps past the edge, behind any request that the test makes at the edge.
+  // Two processes that resume at one edge push their requests in an order the language leaves
+  // open, so a tie could decide the order of the transfers differently on two simulators.
+  task automatic bus_background_turn();
+    #(2ps);
+  endtask
+
+  task automatic bus_read_background(input logic [PADDR_W-1:0] addr, output logic [31:0] data);
+    bus_background_turn();
+    bus_read(addr, data);
+  endtask
+
   task automatic bus_write_raw(input logic [PADDR_W-1:0] addr, input logic [31:0] data,
                                output logic slverr);
     logic [31:0] unused;
