@@ -3181,7 +3181,7 @@ Ports
      - use
    * - ``clk_i``
      - in
-     - ungated clock: carrier, events, gate enable
+     - ungated clock: carrier, events, gate enable, carrier tests of the compares
    * - ``clk_axis_i``
      - in
      - gated clock of the axis: reference stage, compares, dead time, on-time measurement
@@ -3216,6 +3216,14 @@ Ports
      - ``en_axis``, ``parked``
 
 The module drives only index ``AXIS`` of each interface array.
+
+The tests of the carrier against the compares are registered one cycle ahead on ``clk_i``: the vertex
+tests, and for the compare in use and the target compare of each phase the switching test, the
+equality with the carrier and the full test (compare >= P). Each test is taken from the carrier
+value, direction and P of the next cycle and from the next value of its compare, and in reset from
+the restart position and zero compares. While ``pm.en_axis`` is low the axis clock takes no edge, so
+the tests keep the held compares and follow the carrier. Every registered test equals the test of
+the present carrier in every cycle after reset, which the bound checker asserts.
 
 Carrier
 -------

@@ -108,6 +108,9 @@ module sid_pwm
   logic rise_mid_next;
   logic fall_mid_next;
   sid_period_t half_period;
+  sid_period_t count_next;
+  logic rising_next;
+  sid_period_t period_next;
 
   // shadow and gate enable
   logic sample_event_q;
@@ -207,6 +210,11 @@ module sid_pwm
       count_d  = (count_q <= sid_period_t'(1)) ? '0 : count_q - sid_period_t'(1);
     end
   end
+
+  // carrier of the next cycle, the reset position included
+  assign count_next = rst_ni ? count_d : restart_reset[PERIOD_W-1:0];
+  assign rising_next = rst_ni ? rising_d : restart_reset[PERIOD_W];
+  assign period_next = rst_ni ? period_d : prm_period;
 
   // midpoints from the registered carrier, so that they do not wait for the new P
   assign rise_mid_next = rising_q && !turning_q && count_q + sid_period_t'(1) == half_period;
@@ -565,10 +573,13 @@ module sid_pwm
 
   sid_pwm_out u_out (
       .clk_i(clk_axis_i),
+      .clk_carrier_i(clk_i),
       .rst_ni(rst_ni),
-      .count_i(count_q),
+      .clock_enable_i(pm.en_axis[AXIS]),
       .rising_i(rising_q),
-      .period_i(period_q),
+      .count_next_i(count_next),
+      .rising_next_i(rising_next),
+      .period_next_i(period_next),
       .transfer_i(transfer),
       .restart_i(cfg.restart),
       .shadow_compare_i(shadow_compare),

@@ -17,5 +17,15 @@ bind sid_pwm sid_pwm_checker u_sid_pwm_checker (
     .hyst(u_out.hyst_q),
     .angle_valid(angle.valid[AXIS]),
     .sample_event(sample_event_q),
-    .ontime_obs(ontime_obs)
+    .ontime_obs(ontime_obs),
+    .use_compare(u_out.use_q),
+    .target_compare(u_out.target_q),
+    .on_use(u_out.on_use_q),
+    .at_use(u_out.at_use_q),
+    .full_use(u_out.full_use_q),
+    .on_target(u_out.on_target_q),
+    .at_target(u_out.at_target_q),
+    .full_target(u_out.full_target_q),
+    .at_zero(u_out.at_zero_q),
+    .at_top(u_out.at_top_q)
 );

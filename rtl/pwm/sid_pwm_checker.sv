@@ -19,7 +19,17 @@ module sid_pwm_checker
     input logic hyst,
     input logic angle_valid,
     input logic sample_event,
-    input sid_period_t ontime_obs[NUM_LEGS]
+    input sid_period_t ontime_obs[NUM_LEGS],
+    input sid_period_t use_compare[NUM_LEGS],
+    input sid_period_t target_compare[NUM_LEGS],
+    input logic [NUM_LEGS-1:0] on_use,
+    input logic [NUM_LEGS-1:0] at_use,
+    input logic [NUM_LEGS-1:0] full_use,
+    input logic [NUM_LEGS-1:0] on_target,
+    input logic [NUM_LEGS-1:0] at_target,
+    input logic [NUM_LEGS-1:0] full_target,
+    input logic at_zero,
+    input logic at_top
 );
 
   localparam int REFERENCE_LATENCY = 10;
@@ -97,6 +107,38 @@ module sid_pwm_checker
   a_carrier_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       count <= period && (rising || count != '0));
+
+  // the carrier tests registered a cycle ahead equal those of the present carrier
+  a_at_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) at_zero == (rising && count == '0));
+
+  a_at_top :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) at_top == (!rising && count == period));
+
+  for (genvar k = 0; k < NUM_LEGS; k++) begin : g_meet
+    a_on_use :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        on_use[k] == (rising ? count < use_compare[k] : count <= use_compare[k]));
+
+    a_at_use :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) at_use[k] == (count == use_compare[k]));
+
+    a_full_use :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        full_use[k] == (use_compare[k] >= period));
+
+    a_on_target :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        on_target[k] == (rising ? count < target_compare[k] : count <= target_compare[k]));
+
+    a_at_target :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        at_target[k] == (count == target_compare[k]));
+
+    a_full_target :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        full_target[k] == (target_compare[k] >= period));
+  end
 
   a_turning :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

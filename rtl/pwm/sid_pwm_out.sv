@@ -2,10 +2,13 @@ module sid_pwm_out
   import sid_pkg::*;
 (
     input logic clk_i,
+    input logic clk_carrier_i,
     input logic rst_ni,
-    input sid_period_t count_i,
+    input logic clock_enable_i,
     input logic rising_i,
-    input sid_period_t period_i,
+    input sid_period_t count_next_i,
+    input logic rising_next_i,
+    input sid_period_t period_next_i,
     input logic transfer_i,
     input logic restart_i,
     input sid_period_t shadow_compare_i[NUM_LEGS],
@@ -50,12 +53,27 @@ module sid_pwm_out
   logic [DEAD_W-1:0] target_dead_high_q;
   logic [DEAD_W-1:0] target_dead_low_q;
   logic [15:0] target_min_pulse_q;
+  logic at_zero_q;
+  logic at_top_q;
 
-  assign vertex = (rising_i && count_i == '0) || (!rising_i && count_i == period_i);
+  typedef struct packed {
+    logic on;
+    logic at;
+    logic full;
+  } meet_t;
 
   function automatic logic switch_on(input sid_period_t count, input logic rising,
                                      input sid_period_t compare);
     return rising ? (count < compare) : (count <= compare);
+  endfunction
+
+  function automatic meet_t meet(input sid_period_t count, input logic rising,
+                                 input sid_period_t period, input sid_period_t compare);
+    meet_t result;
+    result.on   = switch_on(count, rising, compare);
+    result.at   = count == compare;
+    result.full = compare >= period;
+    return result;
   endfunction
 
   // The changeover switches by the compares of the last hysteresis reference. A late hysteresis
@@ -111,6 +129,12 @@ module sid_pwm_out
   logic [NUM_LEGS-1:0] guard_q;
   logic [NUM_LEGS-1:0] holding_q;
   logic [15:0] on_run_q[NUM_LEGS];
+  logic [NUM_LEGS-1:0] on_use_q;
+  logic [NUM_LEGS-1:0] at_use_q;
+  logic [NUM_LEGS-1:0] full_use_q;
+  logic [NUM_LEGS-1:0] on_target_q;
+  logic [NUM_LEGS-1:0] at_target_q;
+  logic [NUM_LEGS-1:0] full_target_q;
   logic [DEAD_W-1:0] dead_high_q[NUM_LEGS];
   logic [DEAD_W-1:0] dead_low_q[NUM_LEGS];
   logic [DEAD_W-1:0] dead_high_next_q[NUM_LEGS];
@@ -129,6 +153,12 @@ module sid_pwm_out
     logic zero_target;
     logic full_use;
     logic full_target;
+    meet_t use_keep;
+    meet_t target_keep;
+    meet_t shadow_meet;
+    meet_t reset_meet;
+    meet_t use_next;
+    meet_t target_next;
     logic same;
     logic flip;
     logic take;
@@ -163,14 +193,14 @@ module sid_pwm_out
     logic low_d;
 
     // both compares meet the carrier in parallel, so the take only selects results
-    assign on_use = switch_on(count_i, rising_i, use_q[k]);
-    assign on_target = switch_on(count_i, rising_i, target_q[k]);
-    assign at_use = count_i == use_q[k];
-    assign at_target = count_i == target_q[k];
+    assign on_use = on_use_q[k];
+    assign on_target = on_target_q[k];
+    assign at_use = at_use_q[k];
+    assign at_target = at_target_q[k];
     assign zero_use = use_q[k] == '0;
     assign zero_target = target_q[k] == '0;
-    assign full_use = use_q[k] >= period_i;
-    assign full_target = target_q[k] >= period_i;
+    assign full_use = full_use_q[k];
+    assign full_target = full_target_q[k];
 
     assign same = on_use == on_target;
     assign flip = vertex && held_q[k] && (zero_use || full_use) && (zero_target || full_target);
@@ -200,9 +230,9 @@ module sid_pwm_out
       if (hyst_q) begin
         start = 1'b1;
       end else if (compare_zero) begin
-        start = rising_i && count_i == '0;
+        start = at_zero_q;
       end else if (compare_full) begin
-        start = !rising_i && count_i == period_i;
+        start = at_top_q;
       end else begin
         start = !rising_i && compare_at;
       end
@@ -328,6 +358,31 @@ module sid_pwm_out
       end
     end
 
+    // compares of the next carrier value
+    assign use_keep = meet(count_next_i, rising_next_i, period_next_i, use_q[k]);
+    assign target_keep = meet(count_next_i, rising_next_i, period_next_i, target_q[k]);
+    assign shadow_meet = meet(count_next_i, rising_next_i, period_next_i, shadow_compare_i[k]);
+    assign reset_meet = meet(count_next_i, rising_next_i, period_next_i, '0);
+
+    // while the axis clock is gated both compares hold and the carrier moves on
+    always_comb begin
+      if (!clock_enable_i) begin
+        use_next = use_keep;
+        target_next = target_keep;
+      end else if (!rst_ni) begin
+        use_next = reset_meet;
+        target_next = reset_meet;
+      end else begin
+        use_next = take ? target_keep : use_keep;
+        target_next = transfer_i ? shadow_meet : target_keep;
+      end
+    end
+
+    always_ff @(posedge clk_carrier_i) begin
+      {on_use_q[k], at_use_q[k], full_use_q[k]} <= use_next;
+      {on_target_q[k], at_target_q[k], full_target_q[k]} <= target_next;
+    end
+
     assign state_o[k] = switch_d;
 
     // on-time over the sample interval
@@ -343,6 +398,16 @@ module sid_pwm_out
       end
     end
   end
+
+  // Every test of the carrier is taken a cycle ahead from its next value, which keeps the compares
+  // off the path through the take. These registers run on the free clock like the carrier, and
+  // take its reset position through the next value.
+  always_ff @(posedge clk_carrier_i) begin
+    at_zero_q <= rising_next_i && count_next_i == '0;
+    at_top_q  <= !rising_next_i && count_next_i == period_next_i;
+  end
+
+  assign vertex = at_zero_q || at_top_q;
 
   assign dead_high_loaded_o = target_dead_high_q;
   assign dead_low_loaded_o = target_dead_low_q;
