@@ -9,7 +9,8 @@ to L15 from two reviews of a bumpless change from hysteresis to a compare law, e
 who had only the requirements and the changed part of the specification. C1, D1, A1, O1, G1 and G2 are faults
 found in testing. RS1 to RS5 come from a review of the resolver interface by one reviewer who had only
 the requirements and the plan, and SL1 to SL8 from a review of the sensorless observer by one reviewer
-who had only the requirements and the plan. E1 was found while the observer's tests were written. A row whose test has not landed, or whose fix is not built, says so. Tests are named as in
+who had only the requirements and the plan. E1 was found while the observer's tests were written,
+and E2 and E3 while the tests of asynchronous sampling on a sensorless axis were written. A row whose test has not landed, or whose fix is not built, says so. Tests are named as in
 ``dv/tests.txt`` and run by ``make test``.
 
 .. list-table::
@@ -531,3 +532,22 @@ who had only the requirements and the plan. E1 was found while the observer's te
        (w T / 2)^3 / 3 rad of the exact turn; the state keeps the unturned value.
      - ``dp_obs_pi``, ``dp_obs_deadbeat``, ``dp_obs_hyst`` (the entry against the model's e_hat turned
        back), ``top_sl_track`` (mean angle error printed)
+   * - E2
+     - A loop timer event of an asynchronous axis before its first sample event after a reset asks for
+       the Park pair at a vertex that was never formed. The angle unit's angles in hand had no reset,
+       so the job carried unknown sine and cosine values, which reached the compares and the gates in
+       simulation.
+     - high
+     - A core reset sets the vertex and output angles and the output tag of every axis to zero.
+     - ``top_sl_async_edge`` (no job with unknown pairs, checked from the first job after the enable)
+   * - E3
+     - In asynchronous mode the Park pair is requested at the job event with the latest vertex, while
+       the slot takes the latest samples delivered before the issue. A sample event whose delivery
+       falls between the two gives the job samples one interval newer than its Park pair: with a
+       timer event 10 cycles before every second sample event, 49 of 100 jobs, and an angle error of
+       2.71 degrees at a back EMF of 0.45 per unit against 2.
+     - medium
+     - Not fixed. The specification states the window and its error (Sensorless observer, Scheduler),
+       and the README lists it. Taking only samples delivered before the job event would change the
+       asynchronous mode of every axis.
+     - ``top_sl_async_edge`` (fails, listed as a known failure)
