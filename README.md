@@ -23,11 +23,9 @@ in SystemVerilog for 400 MHz on ASAP7.
            sid_pm (clock gates, park)
 ```
 
-This is release 1.1, release 1.0 with the resolver interface, with the sensorless observer added
-after it. The observer is built, wired at the top and tested, but it is not yet a release: two of its
-budgets are missed and one of its targets too (see known issues). The measured results below were
-taken on this RTL, and the known issues list what stands: requirement figures that are missed, tests
-that fail, and weaknesses found and left.
+This is release 1.2: release 1.1, which added the resolver interface to release 1.0, with the
+sensorless observer. The measured results below were taken on this RTL, and the known issues list
+what stands: requirement figures that are missed, tests that fail, and weaknesses found and left.
 
 ## Features
 
@@ -88,7 +86,7 @@ observer slots), a 20-iteration vectoring
   and no job of an axis until its resolver is valid. The angle unit turns the resolver angle into the
   electrical angle by the pole-pair ratio and offset, extrapolated from the stamp. Each axis domain is
   split into a filter and a modulator domain, and a resolver domain holds `sid_rdc`.
-- Sensorless source (added after release 1.1): an observer of the extended back EMF of a salient
+- Sensorless source: an observer of the extended back EMF of a salient
   machine in the stationary frame runs in the PI, deadbeat and hysteresis-reference programs of a
   sensorless axis. Each job predicts the current at its sample from the states of the previous sample
   and the voltage between the two samples' window centres, which the modulator measures as on-times
@@ -101,7 +99,9 @@ observer slots), a 20-iteration vectoring
   zero, returns to the forced angle below the low speed, and enters LOST when the slot loses its
   validity at speed or the start times out, each raising one position-sensor cause. Events skipped
   for an invalid angle are gate skips, counted apart and outside the missed-deadline run, and the
-  gates are all-off while the angle is not valid.
+  gates are all-off while the angle is not valid. A sensorless axis can sample asynchronously: its
+  samples stay at the carrier points, the observer steps once per delivered sample, and a job after a
+  lost sample re-seeds it.
 - APB4 host interface with shadow and active parameter sets, per-axis interrupts and a C register
   header (`sw/sid_regs.h`) checked against the RTL's register map. PRDATA, PREADY and PSLVERR leave
   from registers, and no path runs from an input port to an output port.
@@ -207,6 +207,14 @@ Requirement figures missed:
   step at the second and third samples (limit 2%) and stays within 1.32% from the fourth
   (`top_sl_deadbeat_step`). The angle in use is within 0.14 degree at these jobs, so this is the
   switching ripple of the encoder axis's step below, not the observer.
+- In asynchronous mode the Park pair of a job is requested at its job event with the latest vertex,
+  while the slot takes the latest samples delivered before the issue. A sample event whose delivery
+  falls between the two gives the job samples one interval newer than its Park pair (review finding
+  E3). With a timer event 10 cycles before every second sample event at a back EMF of 0.45 per unit,
+  49 of 100 jobs carry such a pair and the angle error reaches 2.71 degrees against 2
+  (`top_sl_async_edge`). The window is the cycles from the job event to the issue, about 30 before
+  each sample event. Taking only the samples delivered before the job event would change the
+  asynchronous mode of every axis, so it is stated in the specification and left.
 
 - The change from hysteresis to deadbeat holds the current over the changeover and settles within
   0.0024 of the reference from the third sample, but on the way it passes the reference by 0.0137,
@@ -227,7 +235,8 @@ Tests that fail (they run in every `make test` and are listed in `dv/known_failu
 
 - `top_hyst_to_deadbeat`, `top_deadbeat_step` and `top_deadbeat_osr_period`, on both simulators, as
   above.
-- `dp_obs_length`, `top_sl_load` and `top_sl_deadbeat_step`, on both simulators, as above.
+- `dp_obs_length`, `top_sl_load`, `top_sl_deadbeat_step` and `top_sl_async_edge`, on both
+  simulators, as above.
 
 Weaknesses found and left:
 
@@ -250,20 +259,29 @@ Weaknesses found and left:
   convergence after a fresh start: with 8 updates a slot started on a rotor at -400 Hz electrical
   tracked a speed of the wrong sign, earned VALID and handed over half a turn off, then returned to
   FORCED five samples later. The tests use 24. Without MAG_MIN a barely turning rotor winds the
-  tracking loop up. On the testbench's plant the observer loses the rotor below about 120 Hz
-  electrical (a back EMF of about 0.08 per unit) while it decelerates, probably from the
-  uncompensated dead time in the measured voltage, which was not confirmed; the tests set LOW and
-  HANDOVER above that.
+  tracking loop up.
+- On the testbench's plant a decelerating sensorless axis loses its slot at 74 to 117 Hz electrical
+  (a back EMF of 0.021 to 0.033 per unit), where the EMF estimate falls below the MAG_MIN of 0.03 per
+  unit that the tests program. A probe outside the test list (16 runs on the simulator) found that
+  the floor sets the loss: with both dead times at 0 the loss still came at 99 Hz on a speed ramp of
+  1.8 Hz per sample. The observer's voltage is counted ahead of the dead-time stage and differs from
+  the phase voltage by 0.0027 per unit along the current at a dead time of 4 cycles (0.0053 at 8),
+  which moved the loss up by 5 and 18 Hz under a braking current and down by 5 and 12 Hz under a
+  driving one. With a floor of 0.01 a dead time of 4 cycles raised the loss from 23 to 41 Hz and
+  turned the estimated angle by up to 7 degrees. The observer's voltage has no dead-time
+  compensation; the tests set LOW and HANDOVER above these speeds.
 - In `top_sl_catch` the current is below 0.1 per unit from 50 samples after the handover. Before the
   handover, under the forced angle with zero references and speed feedforward from the forced speed,
   it reaches 0.38 per unit while the controller takes up the back EMF. The plan's target does not say
   from when it counts.
-- Mutants were drawn for the lines that the sensorless feature added to the host, the angle unit and
-  the resolver unit (M83 to M98), not yet for its lines in the datapath, the scheduler, the
-  modulator and the power manager.
-- `make elab` warns of ten reads of arrays of 12 or 18 entries (the resolver unit's sources, the
-  coefficient bank) by indices that could pass their end, where simulation gives x and a netlist any
-  value. The design never drives those indices past the end, but the reads are not guarded.
+- A restart job of an asynchronous sensorless axis that finds no fresh samples runs without the
+  observer, and the next observing job re-seeds the states from before the outage instead of
+  starting afresh. The transient falls inside the forced alignment, but its size was not measured,
+  and no top-level run produced the case (the scheduler's unit test does).
+- Mutant M112 (the loss mark of the asynchronous re-seed cleared wrongly) is caught by one check of
+  the scheduler's random test, so a change of its random sequence could let it survive.
+- The four index guards that no test can reach (three in the resolver engine, one at the coefficient
+  bank) are excluded from branch coverage with their reasons.
 - The tracking of a resolver can wait behind observer entries, because the queue serves in arrival
   order: every update still comes within 218 cycles under the host's lending rules (six sources at
   most), but no longer within the 196 cycles that hold while no observer entry waits.
