@@ -128,11 +128,16 @@ The tools that run each step, and their versions, are listed in `tools/README.rs
 | `make pnr` | synthesis, layout of the whole block at both corners, equivalence of the synthesized and routed netlists with the RTL, a gate-level closed-loop test and a reset from an unknown state, and a check of the layout reports; outside continuous integration |
 
 `bash .ci/run` installs the Python packages the tests import (NumPy, SciPy), runs lint, elab, formal and
-mutants beside the test list (with coverage data), and then the coverage report. The test list sets
-the length of the run: it builds one Verilator model per testbench and runs every test on both
-simulators, and the top-level model, whose runs start only after its build, gets every job and the
-normal priority. Models whose runs are short are compiled without C++ optimization and the others
-at -O1. Each step prints its duration, and the line before the tally gives the whole run.
+mutants beside the test list (with coverage data), and then the coverage report. The run is bound by
+processor time, and the top-level tests on both simulators are most of it. The runner builds one
+Verilator model per testbench and starts the longest waiting task first, and the top-level model gets
+every job and the normal priority. The test programs, most of the generated code of the larger
+testbenches, are compiled without optimization and the design at -O1 (models whose runs are short
+entirely without), and the simulator's run-time objects are compiled once per run.
+`rdc_track_random` runs as four shards with seeds of their own, whose largest errors the runner
+reports and checks under the test's own name. A mutant's tests run shortest first and stop at the
+first failure that is not a listed known failure, and the mutants with the longest tests start
+first. Each step prints its duration, and the line before the tally gives the whole run.
 
 ## Measured results
 
@@ -155,7 +160,7 @@ at -O1. Each step prints its duration, and the line before the tally gives the w
 | hysteresis current error | the specification's band plus loop-delay bound | 0.58 of the bound in the variable form, 0.71 in the limited form | `make test` (top_hyst_track_var, top_hyst_track_lim) |
 | capture pre-trigger history | | 224 records before a fault trigger with 32 after, none missing or repeated | `make test` (top_cap_pretrigger) |
 | CORDIC sine and cosine | at least 24 correct bits | largest error 4.8 LSB of Q2.30 | `make test` (cordic) |
-| resolver angle and speed against double precision, 10,000 random tracking updates with skips and set changes | within 2 LSB | largest error psi 0.020 and angle 0.019 LSB of 2^-16 turn, speed 0.308 LSB of 2^-32 turn per cycle, the worse of the two simulators | `make test` (rdc_track_random) |
+| resolver angle and speed against double precision, 10,000 random tracking updates with skips and set changes | within 2 LSB | largest error psi 0.020 and angle 0.020 LSB of 2^-16 turn, speed 0.306 LSB of 2^-32 turn per cycle, the worse of the two simulators, over four shards of 2,500 updates with seeds 1 to 4 | `make test` (rdc_track_random) |
 | filter outputs of a mark to the angle unit holding the new angle, one resolver | 48 cycles (budget) | 37 cycles: the update 33 cycles after the samples, taken by the angle unit 4 cycles later | `make test` (rdc_queue, top_res_track) |
 | the same for the last of four resolvers whose marks coincide | 200 cycles (budget) | 130 cycles (update after 126) | `make test` (rdc_queue, top_res_coincident) |
 | resolver angle error with the testbench's resolver model, constant speed from standstill to 400 turns/s | within 0.1 degree | worst 0.0115 degree (at -400 turns/s), 0.0032 at standstill | `make test` (top_res_track) |
@@ -181,19 +186,29 @@ at -O1. Each step prints its duration, and the line before the tally gives the w
 | law changes at speed and an OSR and a carrier-period change on a sensorless axis | slot stays valid, no trip | six law changes with the angle within 0.67 degree; after the OSR change 1.37 degrees at worst, after the period change 0.51; no VALID drop, no trip | `make test` (top_sl_law_change, top_sl_osr_period) |
 | four sensorless axes of deadbeat at 200 kHz staggered | 160 cycles, 25% datapath enable | 146 cycles on every axis, 32.40% (see known issues); two sensorless axes, a resolver axis and its lender 146 cycles, 22.26% | `make test` (top_sl_load) |
 | mode machine against its model over alignment, ramp, handover, return, reverse, loss and time-out | every sample event | 609 sample events, 11 mode changes, no mismatch | `make test` (top_sl_mode_model) |
-| clock at the slow corner | 2.5 ns | setup slack +11.5 ps (on the modulator's observer on-time counts), layout estimate met with 8.4 ps to spare; 379,426 cells, 52,349 um2 (this run and the layout below were made before the coefficient banks were rewritten as one packed array of the same flops) | `make synth` |
-| layout of the whole block, WC and BC corners at 2.5 ns | no negative slack, every net routed, no router DRC violation | setup slack +146.9 ps (WC) and +604.4 ps (BC), hold slack +28.9 ps (WC) and +2.0 ps (BC); 544,262 nets, none unrouted, 0 DRC violations; 531,135 cells and 4 macros, cell area 64,112 um2, macros 1,404 um2, die 327.7 x 327.7 um, utilization 62.6% | `make pnr` |
+| asynchronous sampling on a sensorless PI axis at a back EMF of 0.3 per unit, loop timer at half the sample interval and at the interval | angle within 2 degrees, speed within 1%, one observer step per sample, no trip | half: worst 0.385 degree, mean speed -0.18%, 50 slot updates over 50 sample events, 50 of 100 jobs observing; interval: 0.503 degree, -0.17%, 51 over 51; PI step within 0.0125 from the 8th and 12th sample; no trip, no missed deadline. At 1.5 intervals (not specified) 4.19 degrees with 20 re-seeds, no trip | `make test` (top_sl_async) |
+| the same with a timer event 10 cycles before every second sample event, back EMF 0.45 per unit | angle within 2 degrees | 2.71 degrees (see known issues); no job with unknown sine and cosine | `make test` (top_sl_async_edge) |
+| observer and re-seed flags of asynchronous jobs in the scheduler, timer at 0.5, 1 and 1.5 sample intervals, restarts, synchronous mode | every job as the rule gives | no mismatch against the testbench's model and the checker's assertions | `make test` (sched_obs_async) |
+| clock at the slow corner | 2.5 ns | setup slack +15.9 ps (on the OSR cube of a sigma-delta decimation), layout estimate met with 32 ps to spare; 381,003 cells, 52,521 um2 | `make synth` |
+| layout of the whole block, WC and BC corners at 2.5 ns | no negative slack, every net routed, no router DRC violation | setup slack +164.3 ps (WC) and +627.7 ps (BC), hold slack +31.3 ps (WC) and +7.1 ps (BC); 546,683 nets, none unrouted, 0 DRC violations; 533,532 cells and 4 macros, cell area 64,654 um2, macros 1,404 um2, die 328.2 x 328.2 um, utilization 62.9% | `make pnr` |
 | synthesized netlist in the closed loop | one top-level test passes | top_pi_step passes with the netlist driving the pins and its outputs equal to the RTL's in every cycle | `make pnr` (pnr-gate-test) |
 | control outputs after a reset from an unknown state | known within the specification's bound (one edge) | gate_o, sd_clk_o, pready_o, pslverr_o, irq_o, res_exc_o and res_exc_en_o known from the first reset edge | `make pnr` (pnr-gate-reset) |
 | equivalence of the synthesized and routed netlists with the RTL | proved | both proved equivalent (macros compared at their pins) | `make pnr` (pnr-equiv-synth, pnr-equiv-route) |
-| line and branch coverage of the RTL over every test on Verilator, and the test plan's cover points | 90%, every point hit | 99.2% of lines and 98.6% of branches with 61 exclusions; all 108 cover points hit (three of them under their former names, see below) | `make coverage-report` |
-| mutants | every one caught or proved equivalent, at most two waived | 81 of 91 caught, 8 proved equivalent by eqy (M31, M36, M42, M54, M57, M60, M70, M95), 2 waived (M03, M69); M65 is no longer equivalent with the queue of eight and is caught (see known issues for the units not yet drawn) | `make mutants`, `make mutants-equiv` |
-| continuous integration on a clean clone | about half an hour | 50.6 minutes (3,037 s) with an empty home directory, on a machine that ran a layout's equivalence and gate-level steps and other test runs beside it: test list 50, formal 15, mutants 23, lint 10 minutes; not timed on an idle machine, so still above the target | `bash .ci/run` |
+| line and branch coverage of the RTL over every test on Verilator, and the test plan's cover points | 90%, every point hit | 99.3% of lines and 98.7% of branches with 71 exclusions; all 144 cover points hit | `make coverage-report` |
+| mutants | every one caught or proved equivalent, at most two waived | 94 of 106 caught, 10 proved equivalent by eqy (M31, M36, M42, M54, M57, M60, M70, M95, M102, M105), 2 waived (M03, M69); the sensorless feature's lines in every unit it touched are drawn (M83 to M114, M86 gone with its line) | `make mutants`, `make mutants-equiv` |
+| continuous integration on a clean clone | about half an hour | 46.2 minutes (2,770 s) with an empty home directory on this 8-core machine, with the layout run beside it for most of that time: test list 46 minutes (396 runs passed, the 14 runs of the seven known failures listed), formal 11, lint 7, mutants 7 minutes beside it, coverage report 13 s; 401 passed, 0 failed (see known issues) | `bash .ci/run` |
 
 ## Known issues
 
 Requirement figures missed:
 
+- `bash .ci/run` took 46.2 minutes (2,770 s) on this 8-core machine with a layout run beside it,
+  against about half an hour. The run is bound by processor time. Two rounds of shortening (C++
+  optimization levels and design-only line coverage, then test programs without optimization, the
+  simulator's run-time objects built once, `rdc_track_random` in four shards and mutants that stop
+  at their first failing test) took the mutant step from 23 to 6 minutes, but the test list, about
+  110 top-level tests on both simulators, still takes 46 minutes, and shortening those tests would
+  drop checks or measured figures.
 - With four sensorless axes of deadbeat at 200 kHz staggered a quarter period the datapath clock is
   enabled in 32.40% of the cycles, against the 25% target (`top_sl_load`); the latency stays at 146
   cycles. A sensorless job is 28 to 44 cycles longer than the same law's job with a sensor, against a
@@ -240,20 +255,11 @@ Tests that fail (they run in every `make test` and are listed in `dv/known_failu
 
 Weaknesses found and left:
 
-- The last full run of `bash .ci/run` was on an earlier commit of this work, the sensorless RTL as
-  it stands with its tests not yet corrected. Its lint, elab and formal steps passed. Its test list
-  ended 372 passed, 12 failed, all in tests corrected after it on both simulators: `rdc_stale_dt`
-  (its task was not yet committed), `top_sl_budget`, `top_sl_park`, `top_sl_refusals`,
-  `top_sl_resets` and `top_sl_rs1_wait` (faults of the tests, not of the design: a driver-fault
-  polarity, an unmapped-address read checked as a normal read, a trip counted before the enable,
-  settling after the handover, an entry lag taken too early). Its mutant step failed on M65 and M98,
-  which the corrected `rdc_obs_mixed` and `rdc_stale_dt` now kill, and its coverage report on one
-  unlabelled cover property of the resolver unit's checker, since labelled and planned. After those
-  changes the corrected tests were run again on both simulators and pass, the datapath tests after the
-  coefficient banks became one packed array, and the two mutants were run and killed. The CI run
-  builds its Verilator models with the fast path at -O1 (or without optimization where the runs are
-  short) and counts line coverage in the design files only; the run's line and branch coverage was
-  99.3% and 98.7%.
+- The first full run of `bash .ci/run` on the final RTL passed every test, proof, lint, elaboration
+  and mutant, but its coverage report stopped on two exclusion entries of the host whose lines had
+  moved while their anchors were not unique. The entries were corrected, and the run repeated on the
+  corrected commit passed every step (the results table gives its figures). This README changed
+  after that run.
 
 - The observer's catch of a spinning rotor needs a VALID_COUNT of the slot that covers the
   convergence after a fresh start: with 8 updates a slot started on a rotor at -400 Hz electrical
@@ -343,8 +349,14 @@ Weaknesses found and left:
   on the modulator's scaling product, which was then split into nibble products. The first layout of
   the larger block missed hold at the fast corner by 17.2 ps after a repair to zero margin; hold is
   now repaired with a 30 ps margin, and the fast corner's hold slack is small again (+3.9 ps).
+  With the sensorless feature a change in other units moved the modulator's path from the carrier
+  count through the compare take to the pulse-run count from +51.5 to -33.2 ps; its carrier tests
+  are now registered one cycle ahead (+250 ps and more on that path). A run on an intermediate tree
+  then missed by 4.8 ps on the OSR cube of a sigma-delta decimation, and two changes tried there (the
+  cube in three stages, then also the resolver's stamp difference on a prefix adder) each cleared
+  their own path and left a worse one elsewhere (-10.9 and -54.0 ps), so they were not kept. The
+  final RTL meets with 15.9 ps on that same cube.
 - The two simulators draw different streams from `$urandom` for the same seed, so the tests that
   use it print different figures on each (the outcomes agree).
-- The scheduler's formal proofs took up to 750 seconds on a loaded machine; each has 1500 seconds. With
-  the machine loaded by about eighty processes, `sched-safety` and `sched-pick` ran past that limit
-  and needed about 27 minutes each.
+- The scheduler's formal proofs took up to 1,922 seconds each on a machine at a load of 95 to 100,
+  against a limit of 2,400 seconds each, so a more heavily loaded machine can time them out.
