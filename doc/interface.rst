@@ -940,7 +940,8 @@ sample event of an axis, LOCKED, SETTLED, LOCK_FAULT and LOSS_RUN therefore read
    * -
      -
      - [15:12]
-     - READY, comparator ready per channel at its last decimation
+     - READY, comparator ready per channel at its last decimation, cleared with the flags when the
+       channel stops being active or the comparator restarts
    * -
      -
      - [16]
@@ -1599,7 +1600,7 @@ any checked channel of its samples was not settled or was faulted when the sampl
 A complete slot is also skipped when ``angle.valid[n]`` is low. The flag is read in every cycle in
 which the slot is complete and not yet picked.
 Channel c is checked when it is enabled (``AX_CTRL.CH_EN`` bit c) and bit c of
-``SCHED_CTRL.CH_IGNORE`` is clear. A skip in a cycle with ``angle.valid[n]`` low is a gate skip,
+``SCHED_CTRL.CH_IGNORE`` is clear, with CH_EN and CH_IGNORE as they stand at the delivery. A skip in a cycle with ``angle.valid[n]`` low is a gate skip,
 whatever the samples and coefficients, and every other skip is a check skip. A skipped slot is
 emptied. A check skip is counted in SCHED_SKIPPED and ``cfg.evt_skipped[n]`` pulses in the following
 cycle. A gate skip is counted in SCHED_GATE_SKIPS and gives no pulse. A complete slot that passes the
@@ -1624,7 +1625,7 @@ past its deadline. A slot that stays triggered longer is ordered as if its deadl
 order stays total, so a slot is still picked. A running job is never preempted.
 
 A slot is picked in cycle c when ``pm.en_dp`` is high, ``job.busy`` is low, ``pm.park_stop`` is low,
-no job was issued in cycle c-1 and ``cfg.apply`` is low in cycles c and c-1. ``job.issue`` pulses in
+``job.issue`` is low in cycle c and ``cfg.apply`` is low in cycles c and c-1. ``job.issue`` pulses in
 cycle c+1 with every field valid in that cycle. A slot whose last input arrives in cycle a is ready in
 cycle a+1 and is issued in cycle a+2 at the earliest, or in cycle a+3 when the datapath clock has first
 to be enabled. The scheduler is work-conserving: a ready slot is picked in every cycle that meets these
@@ -1693,8 +1694,8 @@ it only if it comes before the deadline:
 
 A job of axis n is followed from its pick cycle. Writes of an axis are matched to its jobs in issue
 order, each to the oldest job still followed, and a write that finds no job is ignored. Up to two jobs
-per axis are followed, because a job can issue in the cycle after the previous job's ``done``, before
-that job's compares are written. A third job ends the following of the oldest, which has already been
+per axis are followed, because a job can issue in the second cycle after the previous job's ``done``,
+before that job's compares are written. A third job ends the following of the oldest, which has already been
 counted if it was late. Following ends for every job of the axis while it is disabled and while
 ``pm.parked`` is high.
 
@@ -1704,7 +1705,8 @@ Missed deadlines
 Every check skip and every refilled event of an axis adds one to its run of events without an issued
 job, and the issue of a control job of the axis clears the run. A gate skip neither adds to nor clears
 the run, so an axis waiting for its angle raises no missed cause. When the run reaches ``SCHED_CTRL.MISSED_LIMIT``,
-``fault.missed[n]`` pulses once. A limit of 0 disables the cause. The run is cleared while the axis is
+``fault.missed[n]`` pulses once, one cycle after the check skip or refill that brings the run to the
+limit. A limit of 0 disables the cause. The run is cleared while the axis is
 disabled or the block is parked.
 
 Preparation, banks and apply
@@ -1745,8 +1747,8 @@ re-preparations (below) go first, and then the lowest axis number.
      - as for a control job of the axis, not used
 
 Once the chunks have all been issued, the set is applied by a one-cycle pulse on ``cfg.apply[n]``, in
-a cycle after one in which ``job.busy`` and ``job.issue`` were low, so no chunk or job is running when
-the active set changes. ``events.apply_next[n]`` is high while a set is ready to be applied: its
+a cycle after one in which ``job.busy`` and ``job.issue`` were low, so no chunk or job of that axis is
+running when its active set changes. ``events.apply_next[n]`` is high while a set is ready to be applied: its
 commit is pending and not yet applied, every chunk has been issued and the coefficients of the axis
 are valid. The modulator samples it before each carrier point and returns it with the job event as
 ``events.job_apply[n]`` (see Modulator, Events). A trigger with ``job_apply[n]`` high arms the axis,
@@ -1756,7 +1758,7 @@ takes its new value in cycle t+2 together with the host's copy of the shadow set
 derived coefficients change at the same clock edge:
 
 * With a job. When slot n is picked, the axis is armed and none of the reasons below holds, the
-  scheduler pulses apply instead of issuing. A slot of an axis that is not armed is issued with the
+  scheduler pulses apply in the cycle after the pick, in place of ``job.issue``. A slot of an axis that is not armed is issued with the
   active set. The host copies the shadow set in the following cycle, so the active set is new
   two cycles after the apply pulse. With apply in cycle t, no job is picked in cycles t and t+1, and in
   cycle t+2 only slot n may be picked, so the job of axis n is issued in cycle t+3 and is the first job
@@ -1864,7 +1866,7 @@ Status
    * - 32
      - SCHED_JOBS
      - [31:0]
-     - control jobs issued, wrapping
+     - control jobs issued, counted from the issue cycle, wrapping
    * - 33
      - SCHED_OVERRUN
      - [15:0], [31:16]
@@ -2143,8 +2145,9 @@ The datapath latches every job field in the issue cycle. Counting the issue cycl
 
 An observer job has ``job.observe`` set, and a re-seed job also ``job.reseed`` without
 ``job.restart``. A restart job takes the length without a re-seed. ``vref.valid`` comes in the same
-cycle with or without the observer. ``done`` pulses in the last cycle in which ``busy`` is high, so
-the next job can issue in the cycle after ``done``. An issue while ``busy`` is high is ignored. ``pm.dp_busy`` is high while ``job.busy`` is high and, after ``done`` of an observer job, up to and
+cycle with or without the observer. ``done`` pulses in the last cycle in which ``busy`` is high. The
+scheduler picks only while ``busy`` is low, so the next job issues in the second cycle after ``done`` at
+the earliest. An issue while ``busy`` is high is ignored. ``pm.dp_busy`` is high while ``job.busy`` is high and, after ``done`` of an observer job, up to and
 including the cycle of ``obs.valid``, so that the datapath clock runs until the entry has left. The
 parameter set is read only from cycle 2 on, so a set applied together with the job is the one used.
 The integrator and last-voltage state of the axis and the words of a coefficient bank are written at
@@ -2372,7 +2375,9 @@ The values are those of the parameter words (R, Ld, Lq, psi, Ts as coefficients,
 of ``PRM_MODE``) in exact arithmetic. Words 2 and 3 are the gains rounded to 18-bit mantissas, and
 words 4 and 5 carry the remainder, so that G_d + word 4 equals Ld / Ts, and G_q + word 5 equals
 Lq / Ts, within 2^-20 relative. Words 2 and 3 are within 2^-16 of their values, relative. Words 8 to
-12 are within 2^-16 relative or 2^-20 absolute, whichever is larger, and words 8 and 9 carry in addition
+12 are within the largest of 2^-16 relative, 2^-20 absolute and 2^-20 times the term whose difference
+they scale (R for words 8 and 9, Lq for word 10, Ld for word 11 and psi for word 12), which governs near
+cancellation. Words 8 and 9 carry in addition
 the error of words 4 and 5, up to 2^-20 Ld / Ts and 2^-20 Lq / Ts. Every other word is within 2^-16
 relative or 2^-24 absolute, whichever is larger, except word 15, which is formed as 2 psi less the
 unrounded word 12 and is within 2^-16 relative or 2^-22 absolute. Words 2 to 5, 8 and 9 are checked with the G_d and G_q read from words 2 and 3. A word of value
@@ -2383,7 +2388,7 @@ Ld < 16, Lq < 16, 0 <= R < 8, R Ts / Ld < 8, R Ts / Lq < 8, 0 <= psi < 8, and 64
 program still completes with well-formed words. A set made for the PI law alone, with R, Ld, Lq, psi or
 Ts left zero, therefore gives words that only the deadbeat program would use.
 
-Word 16 is within 2^-16 relative or 2^-24 absolute, whichever is larger, while \|c\| < 32. Word 17 is
+Word 16 is within the largest of 2^-16 relative, 2^-24 absolute and 2^-20 Ts while \|c\| < 32. Word 17 is
 within 2^-16 relative while 2^7 <= W Ts < 2^22. Outside these ranges the words saturate or lose
 precision and stay well formed. Word 17 holds W Ts for the host and is not read by the programs.
 
@@ -2635,7 +2640,7 @@ to the cycle before ``done`` and write ``obs.e_alpha`` and ``obs.e_beta`` direct
 in the cycles before ``obs.valid`` and are valid only with it. ``obs.valid`` pulses
 OBS_ENTRY_DELAY = 6 cycles after ``done``, with ``obs.axis`` of the job and ``obs.age`` equal to
 ``job.age`` plus the cycles from the issue to ``obs.valid``, saturated at 65535. The next job can
-issue in the cycle after ``done`` as usual. A core reset between ``done`` and ``obs.valid`` drops the
+issue in the second cycle after ``done``, as after any job. A core reset between ``done`` and ``obs.valid`` drops the
 entry.
 
 i_hat, e_hat and i_prev after the job, and e_out against the model's e_hat turned back by phi / 2,
@@ -2666,7 +2671,7 @@ The reported voltages vd and vq are m'_d and m'_q, the limited
 voltage as a fraction of the guarded DC-link voltage V (after normalization and after the limit), or
 m_d and m_q under a hysteresis law. v_alpha and v_beta are the values sent on ``vref``.
 
-.. list-table:: STATUS words of axis n, updated at ``done`` of each control job
+.. list-table:: STATUS words of axis n, showing each control job's values from its ``done`` cycle
    :header-rows: 1
 
    * - word
@@ -3258,7 +3263,7 @@ A restart moves the carrier of a running axis without cutting a pulse. Under a c
 started phase holds its switching state from the first cycle after the ``restart`` cycle until the
 carrier reaches an edge into that state (x = c on the rising half for a low state, x = 2P - c on the
 falling half for a high state, c being the compare in use), or at once when c is 0 or at least P and
-the state matches it. From there the phase follows the carrier again, so the held pulse lasts until a
+the state matches it, and at the next vertex when c is 0 or at least P and the state differs. From there the phase follows the carrier again, so the held pulse lasts until a
 whole pulse of the carrier has passed. A phase takes no new compare while it holds.
 
 Compares and gate requests
@@ -3686,6 +3691,10 @@ Status
      - \-
      - read 0
 
+PWM_COMPARE01 and PWM_COMPARE2 show a compare, and PWM_CARRIER [20:18] a phase start, from the cycle
+after the phase takes it. The start bits clear when the running flag falls and hold while the axis
+clock is stopped. PWM_COUNT [31:16] shows each lock-loss pulse from the cycle after it.
+
 Reset
 -----
 
@@ -3848,7 +3857,8 @@ time with their compares. Every off-to-on gap at ``gate_o`` is at least the dead
 phase of the leg. The guard holds at every boundary of an override, so the high side that the modulator
 requests when a trip is re-armed waits for the low side of the short, and under the low-side short each
 low side turns on its low-side dead time after its high side went off, and a low side that is already
-on stays on. A core reset clears the guard counts, so after it every turn-on waits its full dead time.
+on stays on. A core reset clears the guard counts, so after it every turn-on waits its full dead time, and the
+first cycle after the reset does not count toward it.
 
 ``trip.override[n]`` is high while the axis is tripped, disabled or parked, and ``trip.released[n]`` is
 high in the first cycle in which override is low again.
@@ -3908,8 +3918,8 @@ Status
    * - 26
      - PROT_STATE
      - [0], [1], [2], [7:4]
-     - tripped; override; safe state (1 low-side short), the stored one while tripped; axes whose
-       scope-all causes trip every axis
+     - tripped; override; safe state (1 low-side short), the stored one while tripped, 0 while not
+       tripped; axes whose scope-all causes trip every axis
    * - 27
      - PROT_GATES
      - [5:0]
@@ -3927,7 +3937,8 @@ Reset
 -----
 
 A core reset sets every gate off, clears every cause but CAUSE_RESET, which it latches on every axis,
-and clears the stored safe states, the dead-time guard counts and the trip counts. Every axis is
+and clears the stored safe states, the dead-time guard counts and the trip counts. The trip that the
+reset latches stores AX_CTRL.SAFE of the first cycle after the reset as its safe state. Every axis is
 therefore tripped after a core reset until it is re-armed. A host reset alone clears AX_CTRL.ENABLE,
 so every axis goes to all-off through the disable case, and any trip stays latched.
 
@@ -4551,8 +4562,10 @@ Excitation
 ----------
 
 The excitation runs from the cycle after a resolver turns on (the first cycle with a bit of
-``cfg.res_on`` set) to the cycle in which the last one turns off (the first cycle with every bit
-clear), so RUNNING in RES_STATE is "any resolver on" delayed by one cycle, and a core reset clears it.
+``cfg.res_on`` set), or from the second cycle after it when the resolver domain's clock was stopped, to
+the cycle in which the last one turns off (the first cycle with every bit
+clear), so RUNNING in RES_STATE is "any resolver on" delayed by one cycle, or by two when the
+resolver domain's clock was stopped, and a core reset clears it.
 After a core reset with a resolver on, RUNNING is set from the second cycle after the reset. The phase
 counter X counts clock cycles 0 to P - 1 and wraps,
 P being the active RES_PERIOD, and X is 0 in the first running cycle. The excitation value in a cycle is
@@ -4706,8 +4719,9 @@ cycles of its arrival. The lending rules allow at most four resolvers, and at mo
 axes then run sensorless, so at most six sources are active and every update comes within 218 cycles.
 While no observer entry waits, every resolver update comes at most 196 cycles after its
 ``res.valid`` as before. Every ``res.valid`` of a resolver that is on is served exactly once, as an
-update or a skip, in the order of arrival. A source that turns off while its entry is queued or in
-progress, or in the cycle of the update, drops it, and no update is given.
+update or a skip, in the order of arrival. A source that turns off while its entry is queued drops the
+entry. A job whose source turns off while it runs, up to the cycle of its update, runs to its end and
+gives no update, and the next entry starts then.
 
 Angle valid and acquisition
 ---------------------------
