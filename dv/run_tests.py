@@ -111,16 +111,85 @@ def judge_groups(tests, outcomes, build):
             outcomes[f"{simulator}:{group}"] = (passed, log)
 
 
+KNOWN_RE = re.compile(r'^(\S+)\s+"([^"]+)"\s+(\S.*)$')
+
+
 def read_known(path):
+    """Known failures by run, each a list of (pattern, reason), one for each waived check."""
     known = {}
     if path.exists():
         for line in path.read_text().splitlines():
             line = line.strip()
             if not line or line.startswith("#"):
                 continue
-            key, _, reason = line.partition(" ")
-            known[key] = reason.strip()
+            match = KNOWN_RE.match(line)
+            if not match:
+                sys.exit(f"{path}: bad line, no quoted check pattern or no reason: {line}")
+            key, pattern, reason = match.groups()
+            try:
+                compiled = re.compile(pattern)
+            except re.error as error:
+                sys.exit(f"{path}: bad pattern {pattern!r}: {error}")
+            known.setdefault(key, []).append((compiled, reason))
     return known
+
+
+# a failed check of the top-level testbench ("<time> ERROR <test>: <message>") or of a unit
+# testbench ("ERROR: cycle <n>: <message>")
+CHECK_RE = re.compile(r"^\s*\S+\s+ERROR \S+: (.*)$|^ERROR: cycle \d+: (.*)$")
+# $error, $fatal and failed assertions of either simulator
+SIMULATOR_ERROR_RE = re.compile(r"%Error|%Fatal|^(?:ERROR|FATAL): ")
+SIMULATOR_FATAL_RE = re.compile(r"%Fatal|^FATAL: ")
+ERROR_COUNT_RE = re.compile(r"\b(\d+) errors\b")
+
+
+def judge_known(text, entries):
+    """Whether a failed run failed only the listed checks: it ran to its verdict, every failed
+    check matches a pattern, and the verdict counts exactly those. Returns the verdict, the
+    matches of each pattern and what else went wrong."""
+    matches = [0] * len(entries)
+    problems = []
+    lines = text.splitlines()
+    verdicts = [index for index, line in enumerate(lines) if line.startswith("TEST FAILED")]
+    for mark in ("timed out after", "ended by signal", "build failed", "watchdog"):
+        if mark in text:
+            problems.append(f"'{mark}' in the log")
+    if len(verdicts) != 1:
+        problems.append(f"{len(verdicts)} TEST FAILED lines")
+        return False, matches, problems
+    verdict = verdicts[0]
+    matched = 0
+    for line in lines[:verdict]:
+        check = CHECK_RE.match(line)
+        if check:
+            message = check[1] if check[1] is not None else check[2]
+            hits = [index for index, (pattern, _) in enumerate(entries) if pattern.search(message)]
+            if hits:
+                matches[hits[0]] += 1
+                matched += 1
+            else:
+                problems.append(f"unlisted check: {message}")
+        elif SIMULATOR_ERROR_RE.search(line):
+            problems.append(f"error before the verdict: {line.strip()}")
+
+    # the error count, then at most a $fatal and the simulator's stop after it
+    count = None
+    for line in lines[verdict + 1:]:
+        if CHECK_RE.match(line):
+            problems.append(f"check after the verdict: {line.strip()}")
+        elif not SIMULATOR_ERROR_RE.search(line):
+            continue
+        elif count is None and ERROR_COUNT_RE.search(line):
+            count = int(ERROR_COUNT_RE.search(line)[1])
+        elif count is not None and (SIMULATOR_FATAL_RE.search(line) or "Verilog $stop" in line):
+            continue
+        else:
+            problems.append(f"error after the verdict: {line.strip()}")
+    if count is None:
+        problems.append("no error count after TEST FAILED")
+    elif count != matched:
+        problems.append(f"the verdict counts {count} errors against {matched} listed checks")
+    return not problems, matches, problems
 
 
 def read_times(path):
@@ -211,6 +280,8 @@ def run_group(command, timeout, niceness=0):
 
 def judge(result, log):
     text = result.stdout + result.stderr
+    if result.returncode < 0:
+        text += f"ended by signal {-result.returncode}\n"
     log.write_text(text)
     passed = (result.returncode == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
               and "%Error" not in text)
@@ -487,8 +558,8 @@ def main():
         return expected_times.get(key, default)
 
     # A mutant is caught by any failing run, so its runs go shortest first and stop at the
-    # first failure that ran to a verdict; a run that timed out or a listed known failure does
-    # not stop the others.
+    # first failure that ran to a verdict; a run that timed out or failed only its listed checks
+    # does not stop the others.
     stop = threading.Event()
 
     def run_unless_stopped(key, function, *args):
@@ -496,7 +567,8 @@ def main():
             return None, None
         ok, log = function(*args)
         text = log.read_text() if log.exists() else ""
-        if (not ok and key not in known and "timed out after" not in text
+        if (not ok and not (key in known and judge_known(text, known[key])[0])
+                and "timed out after" not in text
                 and any(mark in text for mark in ("TEST FAILED", "ssert", "watchdog"))):
             stop.set()
         return ok, log
@@ -584,12 +656,22 @@ def main():
             print(f"{'NOT RUN (an earlier run failed)':32s} {key}")
             skipped += 1
             continue
+        if key in known and ok:
+            print(f"{'PASS (known failure is stale)':32s} {key}  {log}")
+            passed += 1
+            continue
         if key in known:
-            expected += 1
-            state = "PASS (listed as known failure)" if ok else "KNOWN FAILURE"
-            print(f"{state:32s} {key}  [{known[key]}]  {log}")
-            if ok:
-                passed += 1
+            text = log.read_text() if log.exists() else ""
+            waived, matches, problems = judge_known(text, known[key])
+            checks = "; ".join(f'{matches[index]} x "{pattern.pattern}"'
+                               for index, (pattern, _) in enumerate(known[key]))
+            if waived:
+                expected += 1
+                print(f"{'KNOWN FAILURE':32s} {key}  [{checks}]  {log}")
+            else:
+                failed += 1
+                print(f"{'FAIL (listed, other failure)':32s} {key}  {log}")
+                print("\n".join(f"{'':32s}   {problem}" for problem in problems))
             continue
         print(f"{'PASS' if ok else 'FAIL':32s} {key}  {log}")
         if ok:

@@ -50,7 +50,8 @@ def run_one(row, build, timeout):
     result = subprocess.run(command, cwd=copy, capture_output=True, text=True)
     logs = list((copy / "build/mut").glob("sim_*.log"))
     text = "".join(log.read_text() for log in logs)
-    if result.returncode == 0 and "TEST PASSED" in text:
+    # the runner passes a listed test that failed only its listed checks, which is no kill
+    if result.returncode == 0 and any(mark in text for mark in ("TEST PASSED", "TEST FAILED")):
         return ident, "survived", ""
     # a kill needs a simulation that ran: a build error or a time-out is no kill
     ran = any(mark in text for mark in ("TEST PASSED", "TEST FAILED", "ssert", "watchdog"))

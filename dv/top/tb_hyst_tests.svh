@@ -878,8 +878,8 @@ task automatic hyst_check_bumpless(input int change_sample, input real iq_ref);
         "hysteresis to deadbeat: iq %.4f off the reference %.4f from the third sample after the change",
         worst_settled, iq_ref));
   check(worst_band <= allowed, $sformatf(
-        "hysteresis to deadbeat: iq %.4f outside the band %.4f to %.4f on the way", worst_band, low,
-        high));
+        "hysteresis to deadbeat: iq leaves the band %.4f to %.4f on the way by %.4f (limit %.4f)",
+        low, high, worst_band, allowed));
 endtask
 
 // The first deadbeat job after hysteresis predicts with U, the hold voltage of the last

@@ -860,7 +860,8 @@ task automatic measure_close(input int axis_mask, input bit check_duty,
        100.0 * real'(dp_after - dp_before) / real'(total_after - total_before)
        ));
   if (check_duty) begin
-    check(duty <= DUTY_TARGET, $sformatf("%s: datapath enable duty %.2f%%", label, duty));
+    check(duty <= DUTY_TARGET, $sformatf("%s: datapath enable duty %.2f%% (limit %.0f%%)", label,
+                                          duty, DUTY_TARGET));
   end
   for (int axis = 0; axis < NUM_AXES; axis++) begin
     if (!axis_mask[axis]) continue;

@@ -383,8 +383,11 @@ task automatic sla_close(input int timer, input bit tracked, input int updates_b
   check(updates_after - updates_before == events_after - events_before, $sformatf(
         "%s: UPDATES rose by %0d over %0d sample events", label, updates_after - updates_before,
         events_after - events_before));
-  check(sla_angle_count >= 20 && sla_angle_worst <= SLT_TRACK_TARGET, $sformatf(
-        "%s: angle error %.3f degrees over %0d jobs", label, sla_angle_worst, sla_angle_count));
+  check(sla_angle_count >= 20, $sformatf(
+        "%s: %0d jobs with a measured angle error, at least 20", label, sla_angle_count));
+  check(sla_angle_worst <= SLT_TRACK_TARGET, $sformatf(
+        "%s: angle error %.3f degrees over %0d jobs (limit %.1f)", label, sla_angle_worst,
+        sla_angle_count, SLT_TRACK_TARGET));
   check(sla_updates >= 20 && magnitude_of(speed_share) <= SLT_SPEED_TARGET, $sformatf(
         "%s: tracked speed off by %.3f%% over %0d updates", label, 100.0 * speed_share,
         sla_updates));

@@ -135,9 +135,13 @@ every job and the normal priority. The test programs, most of the generated code
 testbenches, are compiled without optimization and the design at -O1 (models whose runs are short
 entirely without), and the simulator's run-time objects are compiled once per run.
 `rdc_track_random` runs as four shards with seeds of their own, whose largest errors the runner
-reports and checks under the test's own name. A mutant's tests run shortest first and stop at the
-first failure that is not a listed known failure, and the mutants with the longest tests start
-first. Each step prints its duration, and the line before the tally gives the whole run.
+reports and checks under the test's own name. Each line of `dv/known_failures.txt` waives one
+failing check of one run, named by a pattern of the check's message. A listed run counts as a known
+failure only when it ran to its verdict, each of its failed checks matches one of its lines and the
+verdict counts no other error. Any other failure of it fails, and a listed run that passes prints as
+a stale entry. A mutant's tests run shortest first and stop at the first failure that is not a
+listed known failure, and the mutants with the longest tests start first. Each step prints its
+duration, and the line before the tally gives the whole run.
 
 ## Measured results
 
@@ -246,7 +250,8 @@ Requirement figures missed:
   The sinc3 window spans 1.5 carrier periods, so part of the switching ripple reaches the sample,
   which the share correction (the mean slope change only) does not model.
 
-Tests that fail (they run in every `make test` and are listed in `dv/known_failures.txt`):
+Tests that fail (they run in every `make test`, and `dv/known_failures.txt` waives only the named
+check of each):
 
 - `top_hyst_to_deadbeat`, `top_deadbeat_step` and `top_deadbeat_osr_period`, on both simulators, as
   above.
