@@ -82,6 +82,10 @@ module tb_dp;
   int stray_issues;
   real stray_rate;
 
+  // cycles of the next job, counted from its issue, in which the job's axis is disabled
+  int disable_from;
+  int disable_length;
+
   // deadbeat jobs inside the circle since U was last set afresh (restart, limit, hysteresis, reset)
   int unlimited_run[NUM_AXES];
   bit stray_at_done;
@@ -264,6 +268,16 @@ module tb_dp;
         fail($sformatf("derived coefficients of axis %0d changed without a bank switch", a));
       end
       coef_seen[a] = cfg_bus.dp_coef[a];
+    end
+  endfunction
+
+  // the job's axis follows the disable window, the other axes toggle at random in it
+  function automatic void drive_enables(int unsigned axis, int r);
+    if (disable_from < 0) begin
+      cfg_bus.axis_enable = '1;
+    end else begin
+      cfg_bus.axis_enable = NUM_AXES'($urandom);
+      cfg_bus.axis_enable[axis] = r < disable_from || r >= disable_from + disable_length;
     end
   endfunction
 
@@ -534,6 +548,7 @@ module tb_dp;
     modelled = control && result.modelled;
     voltage_out = modelled && (job.law == LAW_PI || job.law == LAW_DEADBEAT);
     program_timing(job, expect_vref, expect_last);
+    if (control && disable_from >= 0 && disable_from < expect_vref) result.vref_valid = 1'b0;
     obs_issue(job, prm, result, expect_last);
 
     care = flag_care(result, prm);
@@ -572,6 +587,7 @@ module tb_dp;
         result.before_in_q, result.share, prm[17], prm[18], prm[19],
         prm[20], prm[21], prm[22], prm[23], prm[24]);
     drive_job(job);
+    drive_enables(job.axis, 0);
     if (job.kind == JOB_PREPARE && job.prep_active) cfg_bus.prm[job.axis] = prm;
     else for (int w = 0; w < PRM_WORDS; w++) cfg_bus.prm[job.axis][w] = random_word();
     scramble_prm(job.axis);
@@ -597,6 +613,7 @@ module tb_dp;
         stray_issues++;
       end
       if (r == PRM_FIRST_READ) cfg_bus.prm[job.axis] = prm;
+      drive_enables(job.axis, r);
       if (r > JOB_CYCLES_MAX) begin
         fail("job without done");
         break;
@@ -711,7 +728,7 @@ module tb_dp;
       end
       begin
         word = status_seen[job.axis][4];
-        if (job.hold) begin
+        if (job.hold || !result.vref_valid) begin
           check_q15(law, 4, result.v_alpha, word[15:0], "status");
           check_q15(law, 5, result.v_beta, word[31:16], "status");
         end else if (word !== sent) begin
@@ -942,6 +959,7 @@ module tb_dp;
   `include "tb_dp_law_tests.svh"
   `include "tb_dp_hyst_tests.svh"
   `include "tb_dp_obs_tests.svh"
+  `include "tb_dp_disable_tests.svh"
 
   initial begin
     int seed;
@@ -997,6 +1015,9 @@ module tb_dp;
     stray_issues = 0;
     stray_rate = 0.0;
     stray_at_done = 1'b0;
+    disable_from = -1;
+    disable_length = 0;
+    cfg_bus.axis_enable = '1;
     foreach (max_error[k]) max_error[k] = 0.0;
     foreach (test_max_error[k]) test_max_error[k] = 0.0;
     foreach (test_over_count[k]) test_over_count[k] = 0;
@@ -1048,6 +1069,7 @@ module tb_dp;
       "obs_deadbeat": test_obs_random(LAW_DEADBEAT);
       "obs_hyst": test_obs_random(LAW_HYST_VAR);
       "obs_length": test_obs_length();
+      "disable": test_disable();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     report_summary();

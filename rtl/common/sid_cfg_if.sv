@@ -112,7 +112,7 @@ interface sid_cfg_if;
   );
 
   modport dp(
-      input prm, prm_shadow, cfg, coef_active,
+      input axis_enable, prm, prm_shadow, cfg, coef_active,
       output dp_status, dp_coef
   );
 

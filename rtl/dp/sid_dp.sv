@@ -836,6 +836,23 @@ module sid_dp
     end
   end
 
+  // A job whose axis is disabled in any cycle from its issue on gives no reference, because the
+  // modulator of a re-enabled axis would otherwise load a voltage from before the disable.
+  logic disabled_q;
+  logic disabled;
+
+  assign disabled = disabled_q || !cfg.axis_enable[axis_q];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      disabled_q <= 1'b0;
+    end else if (accept) begin
+      disabled_q <= !cfg.axis_enable[job.axis];
+    end else begin
+      disabled_q <= disabled;
+    end
+  end
+
   // voltage and current references
   assign hyst_law = law_q inside {LAW_HYST_VAR, LAW_HYST_LIM};
 
@@ -851,7 +868,7 @@ module sid_dp
       end
     end else begin
       vref_valid_q <= '0;
-      if (running && instr.ctl == CTL_EMIT && !hold_q) begin
+      if (running && instr.ctl == CTL_EMIT && !hold_q && !disabled) begin
         vref_valid_q[axis_q] <= 1'b1;
         vref_law_q[axis_q] <= law_q;
         v_alpha_q[axis_q] <= round_q15(scratch_next[R_VA[REG_W-1:0]]);

@@ -27,5 +27,7 @@ bind sid_dp sid_dp_checker u_sid_dp_checker (
     .obs_op(obs_fetched.op),
     .obs_valid(obs.valid),
     .obs_axis(obs.axis),
-    .axis(axis_q)
+    .axis(axis_q),
+    .job_axis(job.axis),
+    .axis_enable(cfg.axis_enable)
 );

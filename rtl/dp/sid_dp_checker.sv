@@ -36,7 +36,9 @@ module sid_dp_checker
     input logic obs_op,
     input logic obs_valid,
     input logic [AXIS_W-1:0] obs_axis,
-    input logic [AXIS_W-1:0] axis
+    input logic [AXIS_W-1:0] axis,
+    input logic [AXIS_W-1:0] job_axis,
+    input logic [NUM_AXES-1:0] axis_enable
 );
 
   localparam int WRITE_LATENCY = 6;
@@ -77,6 +79,19 @@ module sid_dp_checker
       if (vref_valid != '0) begin
         vref_seen_q <= 1'b1;
       end
+    end
+  end
+
+  // the job's axis enabled in every cycle from the issue on
+  logic enabled_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      enabled_q <= 1'b0;
+    end else if (accepted) begin
+      enabled_q <= axis_enable[job_axis];
+    end else if (pending_q) begin
+      enabled_q <= enabled_q && axis_enable[axis];
     end
   end
 
@@ -166,6 +181,9 @@ module sid_dp_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    vref_valid != '0 |-> pending_q && !vref_seen_q && !hold)
   else $error("vref valid outside a job, twice, or in a hold job");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) vref_valid != '0 |-> enabled_q)
+  else $error("vref valid of a job whose axis was disabled while it ran");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) rec_valid |-> done && !prepare)
   else $error("record outside done of a control job");
