@@ -989,6 +989,8 @@ module tb_dp;
     obs_fields = '{default: 0};
     obs_job_running = 1'b0;
     obs_entries = 0;
+    obs_dropped = 0;
+    entry_drop_next = 1'b0;
     obs_checked = 0;
     obs_restarts = 0;
     obs_reseeds = 0;

@@ -37,6 +37,10 @@
   // the expected content once the job's checks have run
   bit accepted_observe;
   int entry_wait;
+  // the job's axis disabled from its issue to the cycle before obs.valid, at issue and at done
+  bit entry_drop_next;
+  bit entry_dropped;
+  int obs_dropped;
   bit entry_modelled;
   logic [AXIS_W-1:0] entry_axis;
   logic [OBS_AGE_W-1:0] entry_age;
@@ -126,6 +130,7 @@
     obs_job_running = job.kind == JOB_CONTROL && obs_fields.observe;
     if (!obs_job_running) return;
     expect_last = obs_length(job);
+    entry_drop_next = disable_from >= 0 && disable_from < expect_last + OBS_ENTRY_DELAY;
     obs_before = obs_state_of(job.axis);
     obs_param = obs_param_of(prm);
     obs_input = obs_inputs(job, result);
@@ -138,9 +143,13 @@
       accepted_observe = 1'b0;
       entry_wait = 0;
       entry_modelled = 1'b0;
+      entry_dropped = 1'b0;
     end else begin
       if (entry_wait > 0) entry_wait--;
-      if (job_bus.done === 1'b1 && accepted_observe) entry_wait = OBS_ENTRY_DELAY;
+      if (job_bus.done === 1'b1 && accepted_observe) begin
+        entry_wait = OBS_ENTRY_DELAY;
+        entry_dropped = entry_drop_next;
+      end
       if (job_bus.issue === 1'b1 && job_bus.busy === 1'b0)
         accepted_observe = job_bus.observe === 1'b1 && job_bus.kind == JOB_CONTROL;
     end
@@ -155,10 +164,14 @@
     if (pm_bus.dp_busy !== (job_bus.busy || entry_wait != 0))
       fail($sformatf("pm.dp_busy %b with busy %b, %0d cycles before an observer entry",
                      pm_bus.dp_busy, job_bus.busy, entry_wait));
-    if (obs_bus.valid !== (entry_wait == 1)) begin
-      fail($sformatf("obs.valid %b, %0d cycles before an observer entry", obs_bus.valid,
-                     entry_wait));
+    if (obs_bus.valid !== (entry_wait == 1 && !entry_dropped)) begin
+      fail($sformatf("obs.valid %b, %0d cycles before an observer entry%s", obs_bus.valid,
+                     entry_wait, entry_dropped ? " of a job whose axis was disabled" : ""));
       return;
+    end
+    if (entry_wait == 1 && entry_dropped) begin
+      obs_dropped++;
+      entry_modelled = 1'b0;
     end
     if (obs_bus.valid !== 1'b1) return;
     obs_entries++;

@@ -90,6 +90,8 @@ module sid_dp
   logic main_end_q;
   logic neg_product;
   logic entry_pending;
+  logic disabled_q;
+  logic disabled;
 
   // state file and scratch file
   sid_wide_t int_d_q[NUM_AXES];
@@ -770,6 +772,8 @@ module sid_dp
       .result_i(wb_result),
       .clear_i(obs_clear),
       .entry_i(done_q && observe_q),
+      .disabled_i(disabled),
+      .axis_enable_i(cfg.axis_enable),
       .age_i(age_q),
       .cycles_i(obs_pc_q),
       .temp_o(obs_temp_next),
@@ -838,9 +842,6 @@ module sid_dp
 
   // A job whose axis is disabled in any cycle from its issue on gives no reference, because the
   // modulator of a re-enabled axis would otherwise load a voltage from before the disable.
-  logic disabled_q;
-  logic disabled;
-
   assign disabled = disabled_q || !cfg.axis_enable[axis_q];
 
   always_ff @(posedge clk_i) begin

@@ -145,16 +145,24 @@ module sid_dp_checker
   assign observer_write = write_valid && write_dst >= OBS_FIRST && write_dst <= SRC_OBS_PB;
   assign entry_write = write_valid && (write_dst == SRC_OBS_OUT_A || write_dst == SRC_OBS_OUT_B);
 
-  // cycles after done of an observer job up to its entry, and the job's axis
+  // cycles after done of an observer job up to its entry, the job's axis, and the axis enabled
+  // in every cycle from the issue to the cycle before the entry
+  logic entry_enabled_q;
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       entry_wait_q <= '0;
       entry_axis_q <= '0;
+      entry_enabled_q <= 1'b0;
     end else if (done && observe) begin
       entry_wait_q <= OBS_WAIT_W'(OBS_ENTRY_DELAY);
       entry_axis_q <= axis;
+      entry_enabled_q <= enabled_q && axis_enable[axis];
     end else if (entry_wait_q != '0) begin
       entry_wait_q <= entry_wait_q - 1'b1;
+      if (entry_wait_q != OBS_WAIT_W'(1)) begin
+        entry_enabled_q <= entry_enabled_q && axis_enable[entry_axis_q];
+      end
     end
   end
 
@@ -228,8 +236,11 @@ module sid_dp_checker
 
   // one observer entry per observer job, OBS_ENTRY_DELAY cycles after done, none in other jobs
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   obs_valid == (entry_wait_q == OBS_WAIT_W'(1)))
+                   obs_valid == (entry_wait_q == OBS_WAIT_W'(1) && entry_enabled_q))
   else $error("observer entry missing or outside its cycle after done of an observer job");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) obs_valid |-> entry_enabled_q)
+  else $error("observer entry of a job whose axis was disabled before it");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) obs_valid |-> obs_axis == entry_axis_q)
   else $error("observer entry of another axis");

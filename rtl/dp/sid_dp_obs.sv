@@ -10,6 +10,8 @@ module sid_dp_obs
     input sid_wide_t result_i,
     input logic clear_i,
     input logic entry_i,
+    input logic disabled_i,
+    input logic [NUM_AXES-1:0] axis_enable_i,
     input logic [OBS_AGE_W-1:0] age_i,
     input logic [OBS_PC_W-1:0] cycles_i,
     output sid_wide_t temp_o[OBS_TEMPS],
@@ -23,6 +25,7 @@ module sid_dp_obs
   sid_wide_t temp_q[OBS_TEMPS];
   sid_wide_t state_q[NUM_AXES][OBS_STATES];
   logic valid_q;
+  logic dropped_q;
   logic [OBS_WAIT_W-1:0] wait_q;
   logic [AXIS_W-1:0] axis_q;
   sid_wide_t alpha_q;
@@ -68,12 +71,15 @@ module sid_dp_obs
   end
 
   // The entry words may issue with the report, so the entry waits OBS_ENTRY_DELAY cycles after
-  // done for their writes while the next job runs. The axis and age are taken at done.
+  // done for their writes while the next job runs. The axis and age are taken at done. An entry
+  // whose axis is disabled in any cycle from the issue up to the cycle before obs.valid is dropped,
+  // because a restarted resolver slot would otherwise take it as its first update.
   assign age_sum = AGE_SUM_W'(age_i) + AGE_SUM_W'(cycles_i) + AGE_SUM_W'(OBS_ENTRY_DELAY + 1);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       valid_q <= 1'b0;
+      dropped_q <= 1'b0;
       wait_q  <= '0;
       axis_q  <= '0;
       age_q   <= '0;
@@ -81,10 +87,12 @@ module sid_dp_obs
       valid_q <= wait_q == OBS_WAIT_W'(1);
       if (entry_i) begin
         wait_q <= OBS_WAIT_W'(OBS_ENTRY_DELAY - 1);
+        dropped_q <= disabled_i;
         axis_q <= axis_i;
         age_q  <= age_sum[AGE_SUM_W-1] ? '1 : age_sum[OBS_AGE_W-1:0];
       end else if (wait_q != '0) begin
         wait_q <= wait_q - 1'b1;
+        dropped_q <= dropped_q || !axis_enable_i[axis_q];
       end
     end
   end
@@ -108,7 +116,7 @@ module sid_dp_obs
     end
   end
 
-  assign obs.valid = valid_q;
+  assign obs.valid = valid_q && !dropped_q;
   assign obs.axis = axis_q;
   assign obs.e_alpha = alpha_q;
   assign obs.e_beta = beta_q;
