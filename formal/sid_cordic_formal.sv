@@ -15,7 +15,7 @@ module sid_cordic_formal
   localparam int MODEL_DEPTH = 16;
   localparam int MODEL_PTR_W = $clog2(MODEL_DEPTH);
   localparam int MODEL_COUNT_W = MODEL_PTR_W + 1;
-  localparam int FIRST_RESULT = 24;
+  localparam int FIRST_RESULT = 23;
   localparam int GAP_W = 6;
 
   typedef struct packed {

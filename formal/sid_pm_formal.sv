@@ -11,6 +11,7 @@ module sid_pm_formal
     input logic cordic_busy,
     input logic cap_busy,
     input logic req_valid,
+    input logic req_wake,
     input logic [NUM_AXES-1:0] lend,
     input logic [NUM_AXES*CH_PER_AXIS-1:0] ch_enable,
     input logic [NUM_RES-1:0] res_on,
@@ -38,6 +39,7 @@ module sid_pm_formal
     pm.cordic_busy = cordic_busy;
     pm.cap_busy = cap_busy;
     angle.req_valid = req_valid;
+    angle.req_wake = req_wake;
     cfg.lend = lend;
     cfg.res_on = res_on;
     pm.res_busy = res_busy;
@@ -77,7 +79,7 @@ module sid_pm_formal
     initialized <= 1'b1;
     core_run_q <= rst_ni && presetn_i;
     dp_want_q <= dp_request || dp_busy;
-    cordic_want_q <= req_valid || cordic_busy;
+    cordic_want_q <= req_valid || req_wake || cordic_busy;
     cap_want_q <= cap_busy && !pm.parked;
     res_want_q <= (res_on != '0) || res_busy;
     observer_want_q <= ((sensorless & axis_enable) != '0) && !pm.parked;
@@ -99,6 +101,10 @@ module sid_pm_formal
   assert property (@(posedge clk_i) !initialized || !core_run_q || !dp_want_q || pm.en_dp);
   assert property (@(posedge clk_i) !initialized || !core_run_q || !cordic_want_q || pm.en_cordic);
   assert property (@(posedge clk_i) !initialized || !cap_want_q || pm.en_cap);
+
+  // operand isolation is the inverse of the datapath enable outside reset
+  assert property (@(posedge clk_i)
+      !initialized || !core_run_q || !(rst_ni && presetn_i) || (pm.isolate_dp == !pm.en_dp));
 
   // lent channels and resolvers stay clocked in every park state
   assert property (@(posedge clk_i) !initialized || !res_want_q || pm.en_res);

@@ -10,7 +10,7 @@ progress: mode prove
 progress: depth 6
 pick: mode prove
 pick: depth 12
-timeout 2400
+timeout 4800
 
 [engines]
 smtbmc bitwuzla

@@ -157,6 +157,7 @@ module sid_sched_formal
   logic [NUM_AXES-1:0] slot_trig_q;
   logic [NUM_AXES-1:0] ready_q;
   logic reserve_q;
+  logic dp_request_q;
 
   always_comb begin
     for (int n = 0; n < NUM_AXES; n++) begin
@@ -175,6 +176,7 @@ module sid_sched_formal
     slot_trig_q <= u_sched.slot_trig;
     ready_q <= u_sched.ready;
     reserve_q <= u_sched.reserve_valid;
+    dp_request_q <= pm.dp_request;
   end
 
   // Outcome of each slot one cycle after the pick. A gate skip gives no evt_skipped, so skips are
@@ -341,6 +343,9 @@ module sid_sched_formal
   // issue handshake
   `SID_PROVEN(!checking || !job.issue || (en_dp_q && !busy_q && !park_stop_q));
   `SID_PROVEN(!checking || !(job.issue && issue_q));
+
+  // the datapath request comes with a slot's last input
+  `SID_PROVEN(!checking || ((u_sched.ready & ~ready_q) == '0) || park_stop_q || dp_request_q);
 
   // exactly once per trigger
   for (genvar n = 0; n < NUM_AXES; n++) begin : g_once

@@ -370,6 +370,7 @@ module sid_angle
       .advance_i(advance),
       .latency_i(latency),
       .req_valid_o(angle.req_valid),
+      .req_wake_o(angle.req_wake),
       .req_ready_i(angle.req_ready),
       .req_axis_o(angle.req_axis),
       .req_pair_o(angle.req_pair),

@@ -16,6 +16,7 @@ module sid_angle_request
     input logic [LATENCY_W-1:0] latency_i[NUM_AXES],
 
     output logic req_valid_o,
+    output logic req_wake_o,
     input logic req_ready_i,
     output logic [AXIS_W-1:0] req_axis_o,
     output sid_pair_e req_pair_o,
@@ -63,29 +64,37 @@ module sid_angle_request
   logic [NUM_AXES-1:0] out_need_q;
   logic [NUM_AXES-1:0] vertex_inflight_q;
 
-  // issue to the multiplier, vertices first
+  // Issue to the multiplier, vertices first. An angle is issued in the cycle of its event when the
+  // multiplier is free, from theta and omega at the inputs.
   logic issue;
   logic [AXIS_W-1:0] issue_axis;
   kind_e issue_kind;
+  logic issue_live;
+  logic [NUM_AXES-1:0] vertex_want;
+  logic [NUM_AXES-1:0] out_want;
+
+  assign vertex_want = vertex_need_q | sample_event_i;
+  assign out_want = out_need_q | job_event_i;
 
   always_comb begin
     issue = 1'b0;
     issue_axis = '0;
     issue_kind = KIND_VERTEX;
     for (int n = NUM_AXES - 1; n >= 0; n--) begin
-      if (out_need_q[n]) begin
+      if (out_want[n]) begin
         issue = 1'b1;
         issue_axis = AXIS_W'(unsigned'(n));
         issue_kind = KIND_OUT;
       end
     end
     for (int n = NUM_AXES - 1; n >= 0; n--) begin
-      if (vertex_need_q[n]) begin
+      if (vertex_want[n]) begin
         issue = 1'b1;
         issue_axis = AXIS_W'(unsigned'(n));
         issue_kind = KIND_VERTEX;
       end
     end
+    issue_live = (issue_kind == KIND_VERTEX) ? sample_event_i[issue_axis] : job_event_i[issue_axis];
   end
 
   logic write_valid;
@@ -125,10 +134,12 @@ module sid_angle_request
             out_need_q[n] <= 1'b0;
           end
         end
-        if (sample_event_i[n]) begin
+        if (sample_event_i[n] && !(issue && issue_live && (issue_kind == KIND_VERTEX) &&
+                                   (issue_axis == AXIS_W'(unsigned'(n))))) begin
           vertex_need_q[n] <= 1'b1;
         end
-        if (job_event_i[n]) begin
+        if (job_event_i[n] && !(issue && issue_live && (issue_kind == KIND_OUT) &&
+                                (issue_axis == AXIS_W'(unsigned'(n))))) begin
           out_need_q[n] <= 1'b1;
         end
       end
@@ -217,16 +228,20 @@ module sid_angle_request
     if (issue) begin
       stage0_axis_q <= issue_axis;
       stage0_kind_q <= issue_kind;
-      stage0_tag_q  <= event_tag_q[issue_axis];
-      if (issue_kind == KIND_VERTEX) begin
-        stage0_theta_q  <= vertex_theta_q[issue_axis];
-        stage0_omega_q  <= vertex_omega_q[issue_axis];
-        stage0_factor_q <= $signed(vertex_cycles);
+      // the tag of an event takes its new value at the end of the event's cycle
+      stage0_tag_q  <= issue_live ? tag_count_q[issue_axis] : event_tag_q[issue_axis];
+      if (issue_live) begin
+        stage0_theta_q <= theta_i[issue_axis];
+        stage0_omega_q <= omega_i[issue_axis];
+      end else if (issue_kind == KIND_VERTEX) begin
+        stage0_theta_q <= vertex_theta_q[issue_axis];
+        stage0_omega_q <= vertex_omega_q[issue_axis];
       end else begin
-        stage0_theta_q  <= out_theta_q[issue_axis];
-        stage0_omega_q  <= out_omega_q[issue_axis];
-        stage0_factor_q <= $signed(out_cycles);
+        stage0_theta_q <= out_theta_q[issue_axis];
+        stage0_omega_q <= out_omega_q[issue_axis];
       end
+      stage0_factor_q <= (issue_kind == KIND_VERTEX) ? $signed(vertex_cycles) :
+          $signed(out_cycles);
     end
     stage1_axis_q <= stage0_axis_q;
     stage1_kind_q <= stage0_kind_q;
@@ -252,6 +267,7 @@ module sid_angle_request
   logic [EVENT_TAG_W-1:0] out_tag_q[NUM_AXES];
   logic [NUM_AXES-1:0] park_pending_q;
   logic [NUM_AXES-1:0] out_pending_q;
+  logic [NUM_AXES-1:0] vertex_write;
   logic [SLOTS-1:0] candidate;
   logic load;
   logic select_valid;
@@ -259,9 +275,13 @@ module sid_angle_request
   logic [AXIS_W-1:0] select_axis;
   sid_pair_e select_pair;
 
+  // a vertex is requested in the cycle of its write, from the stage register
   always_comb begin
     for (int n = 0; n < NUM_AXES; n++) begin
-      candidate[2*n]   = park_pending_q[n] && !vertex_need_q[n] && !vertex_inflight_q[n];
+      vertex_write[n] = write_valid && (write_kind == KIND_VERTEX) &&
+          (write_axis == AXIS_W'(unsigned'(n)));
+      candidate[2*n] = park_pending_q[n] && !vertex_need_q[n] &&
+          (!vertex_inflight_q[n] || vertex_write[n]);
       candidate[2*n+1] = out_pending_q[n];
     end
   end
@@ -280,6 +300,10 @@ module sid_angle_request
   assign select_axis = select[SLOT_W-1:1];
   assign select_pair = select[0] ? PAIR_OUT : PAIR_PARK;
   assign load = !req_valid_o || req_ready_i;
+
+  // The CORDIC clock starts a cycle ahead of the request, so the request is accepted as it is
+  // presented.
+  assign req_wake_o = select_valid;
 
   // An asynchronous job event can ask for the Park pair before the axis's first vertex, so the
   // angles in hand start from zero rather than from an unknown value.
@@ -340,8 +364,13 @@ module sid_angle_request
     if (load && select_valid) begin
       req_axis_q <= select_axis;
       req_pair_q <= select_pair;
-      req_angle_q <= (select_pair == PAIR_PARK) ? vertex_angle_q[select_axis] :
-          out_angle_q[select_axis];
+      if (select_pair == PAIR_OUT) begin
+        req_angle_q <= out_angle_q[select_axis];
+      end else if (vertex_write[select_axis]) begin
+        req_angle_q <= write_angle;
+      end else begin
+        req_angle_q <= vertex_angle_q[select_axis];
+      end
       req_tag_q <= (select_pair == PAIR_PARK) ? event_tag_q[select_axis] : out_tag_q[select_axis];
     end
   end

@@ -115,7 +115,21 @@ module sid_cordic
 
   assign angle.req_ready = pm.en_cordic && running_q && (count_q != (PTR_W + 1)'(unsigned'(DEPTH)));
   assign push = angle.req_valid && angle.req_ready;
-  assign head = queue_q[read_ptr_q];
+
+  // A request into an empty queue goes to the core in its own cycle. Its queue entry is written
+  // and read at the same edge, so the pointers stay equal.
+  always_comb begin
+    if (count_q == '0) begin
+      head = '{
+          axis: angle.req_axis,
+          pair: angle.req_pair,
+          event_tag: angle.req_tag,
+          angle: angle.req_angle
+      };
+    end else begin
+      head = queue_q[read_ptr_q];
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -177,7 +191,7 @@ module sid_cordic
   logic [1:0] head_quadrant;
 
   assign last_step = core_busy_q && (step_q == STEP_W'(unsigned'(ITERATIONS - 1)));
-  assign pop = (count_q != '0) && (!core_busy_q || last_step);
+  assign pop = ((count_q != '0) || push) && (!core_busy_q || last_step);
 
   // fold into the quadrant around zero
   assign head_quadrant = head.angle[31:30] + 2'(head.angle[29]);

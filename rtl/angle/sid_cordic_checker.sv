@@ -43,8 +43,9 @@ module sid_cordic_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_ready |-> en_cordic)
   else $error("request accepted with the clock enable low");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> (count != '0))
-  else $error("pop from an empty queue");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pop |-> (count != '0) || (req_valid && req_ready))
+  else $error("pop from an empty queue without a request");
 
   // the correction pipeline is free when the core hands over
   assert property (@(posedge clk_i) disable iff (!rst_ni) last_step |-> !corr_valid || !$past(
@@ -63,7 +64,7 @@ module sid_cordic_checker
   else $error("result held for two cycles");
 
   // nothing lost, and a result within the first-result latency of the previous one
-  localparam int FIRST_RESULT = 24;
+  localparam int FIRST_RESULT = 23;
   localparam int FLIGHT_W = $clog2(DEPTH) + 2;
   localparam int GAP_W = 6;
 

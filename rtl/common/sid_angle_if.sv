@@ -2,6 +2,7 @@ interface sid_angle_if;
   import sid_pkg::*;
 
   logic req_valid;
+  logic req_wake;
   logic req_ready;
   logic [AXIS_W-1:0] req_axis;
   sid_pair_e req_pair;
@@ -20,7 +21,7 @@ interface sid_angle_if;
   logic [NUM_AXES-1:0] valid;
 
   modport angle(
-      output req_valid, req_axis, req_pair, req_tag, req_angle, omega, omega_obs, valid,
+      output req_valid, req_wake, req_axis, req_pair, req_tag, req_angle, omega, omega_obs, valid,
       input req_ready
   );
   modport cordic(
@@ -31,6 +32,6 @@ interface sid_angle_if;
       input res_valid, res_axis, res_pair, res_tag, res_sin, res_cos, omega, omega_obs, valid
   );
   modport pwm(input valid);
-  modport pm(input req_valid);
+  modport pm(input req_valid, req_wake);
 
 endinterface

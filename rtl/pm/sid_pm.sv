@@ -153,7 +153,7 @@ module sid_pm
       en_cap_q <= 1'b1;
     end else begin
       en_dp_q <= pm.dp_request || pm.dp_busy;
-      en_cordic_q <= angle.req_valid || pm.cordic_busy;
+      en_cordic_q <= angle.req_valid || angle.req_wake || pm.cordic_busy;
       en_axis_q <= axis_run;
       en_filter_q <= axis_run | lend_active;
       en_res_q <= res_active || sensorless_active;

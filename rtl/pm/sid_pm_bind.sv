@@ -15,6 +15,8 @@ bind sid_pm sid_pm_checker u_sid_pm_checker (
     .parked_state(state_q == PARK_PARKED),
     .evt_parked(cfg.evt_parked),
     .req_valid(angle.req_valid),
+    .req_wake(angle.req_wake),
+    .isolate_dp(pm.isolate_dp),
     .cordic_busy(pm.cordic_busy),
     .cap_busy(pm.cap_busy),
     .lend(cfg.lend),

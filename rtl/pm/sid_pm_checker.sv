@@ -17,6 +17,8 @@ module sid_pm_checker
     input logic parked_state,
     input logic evt_parked,
     input logic req_valid,
+    input logic req_wake,
+    input logic isolate_dp,
     input logic cordic_busy,
     input logic cap_busy,
     input logic [NUM_AXES-1:0] lend,
@@ -97,8 +99,19 @@ module sid_pm_checker
   ) |-> !en_cap)
   else $error("capture domain enabled while parked");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid || cordic_busy |=> en_cordic)
-  else $error("cordic enable low after a request");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_valid || req_wake || cordic_busy |=> en_cordic)
+  else $error("cordic enable low after a request or a wake");
+
+  // operand isolation outside reset cycles and the cycle after them
+  logic reset_q;
+
+  always_ff @(posedge clk_i) begin
+    reset_q <= reset_active;
+  end
+
+  assert property (@(posedge clk_i) !reset_active && !reset_q |-> isolate_dp == !en_dp)
+  else $error("isolate_dp not the inverse of en_dp");
 
   assert property (@(posedge clk_i) cap_busy && !parked |=> en_cap)
   else $error("capture enable low after a request");

@@ -130,6 +130,7 @@ module sid_sched
   logic [NUM_AXES-1:0] pair_stale;
   logic [NUM_AXES-1:0] pair_park;
   logic [NUM_AXES-1:0] pair_out;
+  logic [NUM_AXES-1:0] completing;
 
   always_comb begin
     for (int n = 0; n < NUM_AXES; n++) begin
@@ -146,6 +147,9 @@ module sid_sched
       pair_stale[n] = result_here[n] && (angle.res_tag != event_tag_q[n]);
       pair_park[n] = result_here[n] && !pair_stale[n] && (angle.res_pair == PAIR_PARK);
       pair_out[n] = result_here[n] && !pair_stale[n] && (angle.res_pair == PAIR_OUT);
+      completing[n] = slot_trig[n] && !complete[n] && !trigger[n] && !slot_clear[n] &&
+          (slot_samples[n] || sample.valid[n]) && (slot_park[n] || pair_park[n]) &&
+          (slot_out[n] || pair_out[n]);
     end
   end
 
@@ -503,10 +507,12 @@ module sid_sched
   logic issue_init;
   logic issue_restart;
 
+  // A request raised in the pick cycle is carried by the picked job, because the issue clears it.
+  // A slot can be picked in the cycle in which angle.valid rises.
   always_comb begin
     issue_hold = pick_control && trip.override[issue_axis];
-    issue_init = pick_control && !issue_hold && (init_request[issue_axis] || law_to_pi[issue_axis]);
-    issue_restart = issue_init && restart_request[issue_axis];
+    issue_init = pick_control && !issue_hold && (init_request[issue_axis] || init_set[issue_axis]);
+    issue_restart = issue_init && (restart_request[issue_axis] || restart_set[issue_axis]);
   end
 
   // observer inputs of each axis
@@ -588,8 +594,10 @@ module sid_sched
 
   assign job.issue = issue_q;
 
-  // datapath request
-  assign pm.dp_request = issue_q || (!pm.park_stop && ((|ready) || (|prep_want) || reserve_valid));
+  // The request is raised with a slot's last input, so the datapath clock runs when the slot
+  // is first ready and the pick is not held back by the clock start.
+  assign pm.dp_request = issue_q ||
+      (!pm.park_stop && ((|completing) || (|ready) || (|prep_want) || reserve_valid));
 
   // apply and preparation
   always_ff @(posedge clk_i) begin

@@ -19,6 +19,7 @@ bind sid_sched sid_sched_checker u_sid_sched_checker (
     .job_ontime_obs(job.ontime_obs),
     .job_busy(job.busy),
     .en_dp(pm.en_dp),
+    .dp_request(pm.dp_request),
     .park_stop(pm.park_stop),
     .parked(pm.parked),
     .job_event(events.job_event),

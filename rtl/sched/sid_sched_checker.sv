@@ -21,6 +21,7 @@ module sid_sched_checker
     input sid_period_t job_ontime_obs[NUM_LEGS],
     input logic job_busy,
     input logic en_dp,
+    input logic dp_request,
     input logic park_stop,
     input logic parked,
     input logic [NUM_AXES-1:0] job_event,
@@ -266,6 +267,27 @@ module sid_sched_checker
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) pick_due |=> job_issue)
   else $error("no job picked in a cycle with a ready slot and a free datapath");
+
+  // the datapath request comes with a slot's last input, so the clock runs when the slot is ready
+  logic [NUM_AXES-1:0] ready_q;
+  logic dp_request_q;
+  logic park_stop_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ready_q <= '1;
+      dp_request_q <= 1'b0;
+      park_stop_q <= 1'b0;
+    end else begin
+      ready_q <= ready;
+      dp_request_q <= dp_request;
+      park_stop_q <= park_stop;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((ready & ~ready_q) != '0) && !park_stop_q |-> dp_request_q)
+  else $error("slot ready without the datapath request in the cycle of its last input");
 
   // issue handshake
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_issue |-> $past(

@@ -281,7 +281,7 @@ module tb_cordic;
     send($urandom(), 0);
     drain(100);
     $display("one request: res_valid in cycle %0d after the cycle of acceptance", latency_max);
-    if (latency_min != 24 || latency_max != 24) fail("latency of one request is not 24 cycles");
+    if (latency_min != 23 || latency_max != 23) fail("latency of one request is not 23 cycles");
 
     // eight requests into an idle unit, time to the last result
     repeat (10) @(negedge clk);
@@ -292,7 +292,7 @@ module tb_cordic;
     last = last_result_cycle;
     $display("eight requests: last res_valid in cycle %0d after the first acceptance",
              last - first);
-    if (last - first > 24 + 7 * 16) fail("eight requests took longer than 24 + 7 x 16 cycles");
+    if (last - first > 23 + 7 * 16) fail("eight requests took longer than 23 + 7 x 16 cycles");
     repeat (4) @(negedge clk);
     if (pm.cordic_busy) fail("busy after the last result");
 

@@ -60,6 +60,7 @@ module tb_pm;
   logic tb_dp_request;
   logic tb_dp_busy;
   logic tb_req_valid;
+  logic tb_req_wake;
   logic tb_cordic_busy;
   logic tb_cap_busy;
   logic [NUM_AXES-1:0] tb_lend;
@@ -76,6 +77,7 @@ module tb_pm;
     pm.dp_request = tb_dp_request;
     pm.dp_busy = tb_dp_busy;
     angle.req_valid = tb_req_valid;
+    angle.req_wake = tb_req_wake;
     pm.cordic_busy = tb_cordic_busy;
     pm.cap_busy = tb_cap_busy;
     cfg.lend = tb_lend;
@@ -210,7 +212,7 @@ module tb_pm;
       m_en_cap_q = 1'b1;
     end else begin
       m_en_dp_q = pm.dp_request || pm.dp_busy;
-      m_en_cordic_q = angle.req_valid || pm.cordic_busy;
+      m_en_cordic_q = angle.req_valid || angle.req_wake || pm.cordic_busy;
       m_en_axis_q = (m_state == M_PARKED) ? '0 : cfg.axis_enable;
       for (int n = 0; n < NUM_AXES; n++) begin
         m_en_filter_q[n] = m_en_axis_q[n] || (cfg.lend[n] && (cfg.ch_enable[n] != '0));
@@ -265,6 +267,7 @@ module tb_pm;
     tb_dp_request = 1'b0;
     tb_dp_busy = 1'b0;
     tb_req_valid = 1'b0;
+    tb_req_wake = 1'b0;
     tb_cordic_busy = 1'b0;
     tb_cap_busy = 1'b0;
     tb_lend = '0;
@@ -588,6 +591,46 @@ module tb_pm;
     wait_cycles(3);
   endtask
 
+  // The request stage raises req_wake in the cycle before it presents a request. The CORDIC clock
+  // must then run in the cycle of the request, so the request is accepted as it is presented.
+  task automatic test_cordic_wake();
+    sid_word_t count_before;
+    idle_inputs();
+    wait_cycles(4);
+    if (pm.en_cordic) fail("cordic wake: enabled while idle");
+    count_before = cfg.pm_count[PM_COUNT_CORDIC];
+    tb_req_wake = 1'b1;
+    @(posedge clk iff angle.req_wake === 1'b1);
+    if (pm.en_cordic) fail("cordic wake: enabled in the wake cycle");
+    tb_req_wake  = 1'b0;
+    tb_req_valid = 1'b1;
+    @(negedge clk);
+    if (!pm.en_cordic) fail("cordic wake: enable low in the cycle of the request");
+    @(posedge clk);
+    tb_req_valid = 1'b0;
+    @(negedge clk);
+    if (!pm.en_cordic) fail("cordic wake: enable low in the cycle after the request");
+    @(negedge clk);
+    if (pm.en_cordic) fail("cordic wake: enable high two cycles after the request");
+    if (cfg.pm_count[PM_COUNT_CORDIC] - count_before != 2) begin
+      fail($sformatf("cordic wake: PM_COUNT CORDIC advanced by %0d, expected 2",
+                     cfg.pm_count[PM_COUNT_CORDIC] - count_before));
+    end
+
+    // a wake with a request held keeps the enable without a gap
+    tb_req_wake = 1'b1;
+    wait_cycles(1);
+    tb_req_valid = 1'b1;
+    wait_cycles(3);
+    tb_req_wake = 1'b0;
+    wait_cycles(2);
+    if (!pm.en_cordic) fail("cordic wake: enable low with a request held");
+    tb_req_valid = 1'b0;
+    wait_cycles(3);
+    if (pm.en_cordic) fail("cordic wake: enable high after the request");
+    check_gated_edges("cordic wake");
+  endtask
+
   // exact counts of directed enable windows, independent of the model
   task automatic test_counters();
     sid_word_t counts_before[PM_COUNT_WORDS];
@@ -642,6 +685,7 @@ module tb_pm;
       tb_dp_request = ($urandom_range(3) == 0) && !pm.park_stop;
       tb_dp_busy = ($urandom_range(2) == 0) && !pm.parked && !(pm.park_stop && !tb_dp_busy);
       tb_req_valid = ($urandom_range(5) == 0);
+      tb_req_wake = ($urandom_range(5) == 0);
       tb_cordic_busy = ($urandom_range(4) == 0);
       tb_cap_busy = ($urandom_range(6) == 0);
       if ($urandom_range(40) == 0) tb_axis_enable = 4'($urandom);
@@ -707,6 +751,7 @@ module tb_pm;
     test_lend_park();
     test_sensorless();
     test_counters();
+    test_cordic_wake();
     test_random(20000);
 
     if (o_parked_events != m_parked_events) fail("parked event count");

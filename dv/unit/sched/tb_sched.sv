@@ -415,6 +415,7 @@ module tb_sched;
   logic prev_valid[NUM_AXES];
   logic prev_bank[NUM_AXES];
   logic prev_restart_request[NUM_AXES];
+  logic prev_outage[NUM_AXES];
   logic m_restart_request[NUM_AXES];
   logic m_valid[NUM_AXES];
   logic m_bank[NUM_AXES];
@@ -474,6 +475,9 @@ module tb_sched;
   sid_law_e m_law_prev[NUM_AXES];
   logic m_enable_prev[NUM_AXES];
   logic m_parked_prev;
+  logic m_complete_prev[NUM_AXES];
+  logic m_dp_request_prev;
+  logic m_park_stop_prev;
   int m_prep_count[NUM_AXES];
   int m_miss_run[NUM_AXES];
   logic m_run_valid;
@@ -612,6 +616,12 @@ module tb_sched;
       o_missed_pulses[n] = 0;
     end
     m_parked_prev = 1'b0;
+    m_dp_request_prev = 1'b0;
+    m_park_stop_prev = 1'b0;
+    for (int n = 0; n < NUM_AXES; n++) begin
+      m_complete_prev[n] = 1'b0;
+      prev_outage[n] = 1'b0;
+    end
     m_run_valid = 1'b0;
     track_second = 0;
     track_dropped = 0;
@@ -669,16 +679,18 @@ module tb_sched;
       if (job.hold !== prev_override[a]) begin
         fail($sformatf("axis %0d hold %0b, expected %0b", a, job.hold, prev_override[a]));
       end
-      expected_init = !prev_override[a] && (prev_init_request[a] || prev_law_to_pi[a]);
+      // requests raised in the pick cycle go with the job
+      expected_init = !prev_override[a] &&
+          (prev_init_request[a] || prev_law_to_pi[a] || prev_outage[a]);
       if (job.init !== expected_init) begin
         fail($sformatf("axis %0d init %0b, expected %0b", a, job.init, expected_init));
       end
-      if (job.restart !== (expected_init && prev_restart_request[a])) begin
+      if (job.restart !== (expected_init && (prev_restart_request[a] || prev_outage[a]))) begin
         fail($sformatf(
              "axis %0d restart %0b, expected %0b",
              a,
              job.restart,
-             expected_init && prev_restart_request[a]
+             expected_init && (prev_restart_request[a] || prev_outage[a])
              ));
       end
       if (!prev_valid[a]) begin
@@ -1029,6 +1041,13 @@ module tb_sched;
       clear = !cfg.axis_enable[n] || pm.parked;
       complete = slot[n].trig && slot[n].samples && slot[n].park && slot[n].out;
       skip = complete && (m_bad[n] || !m_valid[n] || !angle.valid[n]);
+
+      // early wake: the datapath request comes with the slot's last input
+      if (complete && !m_complete_prev[n] && !m_park_stop_prev && !m_dp_request_prev) begin
+        fail($sformatf("axis %0d: slot complete without dp_request in the cycle of its last input",
+                       n));
+      end
+      m_complete_prev[n] = complete;
       late_now = slot[n].trig && !slot[n].late && (cycle >= slot[n].deadline) && !clear;
       late_prev_cycle[n] = late_now || track_late_now[n];
       if (late_now) begin
@@ -1130,6 +1149,7 @@ module tb_sched;
       outage = trip.released[n] || trip.override[n] || (cfg.axis_enable[n] && !m_enable_prev[n]) ||
           (m_parked_prev && !pm.parked) || (angle.valid[n] && !m_angle_prev[n]);
       m_angle_prev[n] = angle.valid[n];
+      prev_outage[n] = outage;
       if (outage || prev_law_to_pi[n]) begin
         m_init_request[n] = 1'b1;
       end
@@ -1151,6 +1171,8 @@ module tb_sched;
       end
     end
     m_parked_prev = pm.parked;
+    m_dp_request_prev = pm.dp_request;
+    m_park_stop_prev = pm.park_stop;
 
     // what must happen next
     expect_pick = any_ready && pm.en_dp && !job.busy && !pm.park_stop && !job.issue &&
@@ -1369,8 +1391,8 @@ module tb_sched;
     wait_quiet();
     if (issued_q.size() != 1) begin
       fail($sformatf("single: %0d jobs issued", issued_q.size()));
-    end else if (issued_q[0].at != last + 3) begin
-      fail($sformatf("single: issued in cycle %0d, expected %0d", issued_q[0].at, last + 3));
+    end else if (issued_q[0].at != last + 2) begin
+      fail($sformatf("single: issued in cycle %0d, expected %0d", issued_q[0].at, last + 2));
     end
     check_status("single");
   endtask
