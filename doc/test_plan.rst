@@ -198,6 +198,13 @@ Angle sources
      - Hall sensors as the angle source of a running loop, with the encoder turned away.
      - ``top_corner_hall_loop``, ``angle``
      - ``cover_ang_hall_loop``
+   * - ANG-5
+     - Index check against illegal transitions, a second index, changes of INDEX_CHECK and
+       ILLEGAL_CHECK and a restart in the cycles before the check completes: INDEX_POS, INDEX_DEV,
+       INDEX_ERRORS, the flags and the encoder fault in every cycle, and an illegal transition after
+       the index kept set by a passing check.
+     - ``angle_index_timing``, ``top_index_illegal``
+     - ``cover_ang_illegal_after_index``
 
 Load and sample modes
 =====================

@@ -596,6 +596,7 @@ module sid_angle_axis
 
   // flags and counters
   logic illegal_flag_q;
+  logic [1:0] illegal_late_q;
   logic count_flag_q;
   logic hall_flag_q;
   logic [COUNTER_W-1:0] illegal_count_q;
@@ -603,13 +604,19 @@ module sid_angle_axis
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       illegal_flag_q <= 1'b0;
+      illegal_late_q <= '0;
       count_flag_q <= 1'b0;
       hall_flag_q <= 1'b0;
       illegal_count_q <= '0;
       index_errors_q <= '0;
     end else begin
-      if (!illegal_check_i || check_pass) begin
+      // A check completes three cycles after its index and covers only the transitions up to the
+      // index, so a pass keeps the raises of its own cycle and of the two cycles before.
+      illegal_late_q <= illegal_check_i ? {illegal_late_q[0], illegal} : 2'b00;
+      if (!illegal_check_i) begin
         illegal_flag_q <= 1'b0;
+      end else if (check_pass) begin
+        illegal_flag_q <= illegal || (|illegal_late_q);
       end else if (illegal) begin
         illegal_flag_q <= 1'b1;
       end

@@ -12,6 +12,13 @@ module sid_angle_axis_checker #(
     input logic count_up,
     input logic count_down,
     input logic illegal,
+    input logic illegal_check,
+    input logic illegal_flag,
+    input logic restart,
+    input logic index_edge,
+    input logic index_seen,
+    input logic check_pass,
+    input logic check_fail,
     input logic speed_grant,
     input logic speed_inflight,
     input logic speed_done,
@@ -29,6 +36,44 @@ module sid_angle_axis_checker #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({count_up, count_down, illegal}))
   else $error("decoder took two steps at once");
+
+  // index check three cycles after its index
+  assert property (@(posedge clk_i) disable iff (!rst_ni) check_pass || check_fail |-> $past(
+      index_edge, 3
+  ))
+  else $error("check result without an index three cycles before");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      index_edge && index_seen, 3
+  ) && !$past(
+      restart, 2
+  ) && !$past(
+      restart
+  ) |-> check_pass || check_fail)
+  else $error("index without a check result three cycles later");
+
+  // illegal flag kept until a check that covers it
+  assert property (@(posedge clk_i) disable iff (!rst_ni) illegal && illegal_check |=> illegal_flag)
+  else $error("illegal transition not flagged");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) illegal_flag && illegal_check &&
+                   !check_pass |=> illegal_flag)
+  else $error("illegal flag cleared without a passing check");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) illegal_flag && illegal_check &&
+                   check_pass && ($past(
+      illegal
+  ) || $past(
+      illegal, 2
+  ) || illegal) |=> illegal_flag)
+  else $error("passing check cleared an illegal transition after its index");
+
+  cover_ang_illegal_after_index :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) illegal_check && check_pass && ($past(
+      illegal
+  ) || $past(
+      illegal, 2
+  ) || illegal));
 
   // one division in flight per axis
   assert property (@(posedge clk_i) disable iff (!rst_ni) speed_grant |-> !speed_inflight || speed_done)

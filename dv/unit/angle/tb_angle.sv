@@ -1415,6 +1415,7 @@ module tb_angle;
   endtask
 
   `include "tb_angle_sensorless.svh"
+  `include "tb_angle_index.svh"
 
   string test_name;
 
@@ -1486,7 +1487,18 @@ module tb_angle;
     rst_n = 1'b1;
     wait_cycles(300);
 
-    if ($value$plusargs("test=%s", test_name)) begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "";
+
+    if (test_name == "index_timing") begin
+      test_index_timing();
+      if (errors == 0 && index_cases == 37 && index_checks > 5000) begin
+        $display("TEST PASSED tb_angle %s", test_name);
+      end else begin
+        $error("%0d errors", errors);
+        $display("TEST FAILED tb_angle %s", test_name);
+      end
+      $finish;
+    end else if (test_name != "") begin
       run_sensorless(test_name);
       if (errors == 0 && sl_checks > 10000) begin
         $display("TEST PASSED tb_angle %s", test_name);
@@ -1495,36 +1507,37 @@ module tb_angle;
         $display("TEST FAILED tb_angle %s", test_name);
       end
       $finish;
-    end
-
-    test_divider();
-    test_max_speed(0, 0);
-    test_max_speed(0, 2);
-    test_checks(1);
-    test_speed(2);
-    test_stop(3);
-    test_hall();
-    test_hall_source(3);
-    test_events();
-    test_resolver_formula();
-    test_resolver_speed();
-    test_resolver_valid();
-    test_resolver_restart();
-    test_resolver_events();
-    test_resolver_reset();
-
-    $display("position checks %0d, requests checked %0d", position_checks, requests_checked);
-    $display("resolver angle checks %0d, wraps %0d", res_checks, res_wraps);
-    $display("sensorless checks %0d", sl_checks);
-    $display("largest error in counts: theta %0.3f, requested angles %0.3f", theta_error_max,
-             true_error_max);
-    if (errors == 0 && position_checks > 5000 && requests_checked > 300 && res_checks > 20000) begin
-      $display("TEST PASSED tb_angle");
     end else begin
-      $error("%0d errors", errors);
-      $display("TEST FAILED tb_angle");
+      test_divider();
+      test_max_speed(0, 0);
+      test_max_speed(0, 2);
+      test_checks(1);
+      test_speed(2);
+      test_stop(3);
+      test_hall();
+      test_hall_source(3);
+      test_events();
+      test_resolver_formula();
+      test_resolver_speed();
+      test_resolver_valid();
+      test_resolver_restart();
+      test_resolver_events();
+      test_resolver_reset();
+
+      $display("position checks %0d, requests checked %0d", position_checks, requests_checked);
+      $display("resolver angle checks %0d, wraps %0d", res_checks, res_wraps);
+      $display("sensorless checks %0d", sl_checks);
+      $display("largest error in counts: theta %0.3f, requested angles %0.3f", theta_error_max,
+               true_error_max);
+      if (errors == 0 && position_checks > 5000 && requests_checked > 300 &&
+          res_checks > 20000) begin
+        $display("TEST PASSED tb_angle");
+      end else begin
+        $error("%0d errors", errors);
+        $display("TEST FAILED tb_angle");
+      end
+      $finish;
     end
-    $finish;
   end
 
 endmodule
