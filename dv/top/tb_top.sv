@@ -654,6 +654,7 @@ module tb_top;
   `include "tb_step_angle_tests.svh"
   `include "tb_latency_tests.svh"
   `include "tb_index_tests.svh"
+  `include "tb_disable_tests.svh"
 
   initial begin
     rst_n   = 1'b0;

@@ -127,6 +127,7 @@ module sid_pwm
   logic transfer;
   logic lock_lost;
   logic clear_now;
+  logic axis_stop;
 
   assign restart_reset = restart_position(phase_offset, prm_period);
   assign half_period = period_q >> 1;
@@ -162,6 +163,9 @@ module sid_pwm
 
   // a disabled or parked axis raises no events, so no unit works for it
   assign events_on = cfg.axis_enable[AXIS] && pm.en_axis[AXIS] && !pm.parked;
+
+  // causes that stop the axis clock
+  assign axis_stop = !cfg.axis_enable[AXIS] || pm.parked;
 
   assign shadow_has = shadow_full_q || compares_ready;
   assign lock_lost = cfg.evt_lock_lost[AXIS];
@@ -519,6 +523,7 @@ module sid_pwm
       .dead_low_loaded_i(loaded_dead_low),
       .min_pulse_loaded_i(loaded_min_pulse),
       .changeover_i(changeover),
+      .stop_i(axis_stop),
       .compare_o(shadow_compare),
       .period_o(shadow_period),
       .hyst_o(shadow_hyst),
@@ -590,6 +595,7 @@ module sid_pwm
       .shadow_min_pulse_i(shadow_min_pulse),
       .running_i(running_q),
       .clear_i(clear_now),
+      .stop_i(axis_stop),
       .changeover_start_i(changeover_start),
       .changeover_drop_i(set_dropped),
       .sw_valid_i(sw.valid[AXIS]),
@@ -623,6 +629,7 @@ module sid_pwm
       .fire_from_slot_i(fire_from_slot),
       .fire_slot_i(fire_slot),
       .sample_event_i(sample_event_q),
+      .stop_i(axis_stop),
       .ontime_o(ontime_obs)
   );
 

@@ -3,6 +3,16 @@ bind sid_pwm sid_pwm_checker u_sid_pwm_checker (
     .clk_axis_i(clk_axis_i),
     .rst_ni(rst_ni),
     .en_axis(pm.en_axis[AXIS]),
+    .stop(axis_stop),
+    .reference_busy({
+      u_ref.valid1_q,
+      u_ref.valid2_q,
+      u_ref.valid3_q,
+      u_ref.lane_busy_q,
+      u_ref.valid5_q,
+      u_ref.valid6_q,
+      u_ref.valid7_q
+    } != '0),
     .request(gate_request),
     .running(running_q),
     .dead_high(u_out.dead_high_q),

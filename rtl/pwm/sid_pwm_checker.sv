@@ -5,6 +5,8 @@ module sid_pwm_checker
     input logic clk_axis_i,
     input logic rst_ni,
     input logic en_axis,
+    input logic stop,
+    input logic reference_busy,
     input logic [GATES_PER_AXIS-1:0] request,
     input logic running,
     input logic [DEAD_W-1:0] dead_high[NUM_LEGS],
@@ -54,15 +56,23 @@ module sid_pwm_checker
     end
   end
 
-  // valids seen by the reference stage
+  // valids seen by the reference stage with no stop cause since
   logic [REFERENCE_LATENCY-1:0] valid_history;
 
   always_ff @(posedge clk_axis_i) begin
     if (!rst_ni) begin
       valid_history <= '0;
     end else begin
-      valid_history <= {valid_history[REFERENCE_LATENCY-2:0], vref_valid};
+      valid_history <= {valid_history[REFERENCE_LATENCY-2:0] & {(REFERENCE_LATENCY - 1){!stop}},
+                        vref_valid && !stop};
     end
+  end
+
+  // a cycle of the axis clock that follows one in which the clock was gated
+  logic gated_before;
+
+  always_ff @(posedge clk_i) begin
+    gated_before <= !en_axis;
   end
 
   for (genvar k = 0; k < NUM_LEGS; k++) begin : g_leg
@@ -151,13 +161,19 @@ module sid_pwm_checker
   a_changeover_law :
   assert property (@(posedge clk_axis_i) disable iff (!rst_ni) changeover |-> hyst);
 
-  // the reference stage stalls while its clock is gated
+  // A result comes REFERENCE_LATENCY cycles of the axis clock after its valid unless a stop cause
+  // came between. A ready in a cycle without an axis clock edge is seen by no edge, so the first
+  // edge after a gap is excused.
   a_reference_latency :
-  assert property (@(posedge clk_axis_i) disable iff (!rst_ni || !en_axis)
-      vref_valid |-> ##REFERENCE_LATENCY compares_ready);
+  assert property (@(posedge clk_axis_i) disable iff (!rst_ni)
+      valid_history[REFERENCE_LATENCY-1] && !gated_before |-> compares_ready);
 
   a_ready_cause :
-  assert property (@(posedge clk_axis_i) disable iff (!rst_ni || !en_axis)
+  assert property (@(posedge clk_axis_i) disable iff (!rst_ni)
       compares_ready |-> valid_history[REFERENCE_LATENCY-1]);
+
+  // nothing is left in flight when the axis clock stops
+  a_reference_stop :
+  assert property (@(posedge clk_axis_i) disable iff (!rst_ni) stop |=> !reference_busy);
 
 endmodule

@@ -13,6 +13,7 @@ module sid_pwm_obs
     input logic fire_from_slot_i,
     input logic [$clog2(SLOTS)-1:0] fire_slot_i,
     input logic sample_event_i,
+    input logic stop_i,
     output sid_period_t ontime_o[NUM_LEGS]
 );
 
@@ -32,8 +33,9 @@ module sid_pwm_obs
     end
   end
 
+  // counts from before a stop of the axis clock are dropped
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!rst_ni || stop_i) begin
       for (int k = 0; k < NUM_LEGS; k++) begin
         count_q[k] <= '0;
       end
@@ -47,7 +49,7 @@ module sid_pwm_obs
   // The counts of a carrier point wait in the delay slot of its event, so they reach the event
   // however many intervals the delay spans. An event without a delay takes them directly.
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!rst_ni || stop_i) begin
       for (int i = 0; i < SLOTS; i++) begin
         for (int k = 0; k < NUM_LEGS; k++) begin
           slot_q[i][k] <= '0;
@@ -55,7 +57,6 @@ module sid_pwm_obs
       end
       for (int k = 0; k < NUM_LEGS; k++) begin
         pending_q[k] <= '0;
-        ontime_q[k]  <= '0;
       end
     end else begin
       if (store_i) begin
@@ -64,9 +65,16 @@ module sid_pwm_obs
       if (fire_i) begin
         pending_q <= fire_from_slot_i ? slot_q[fire_slot_i] : closed;
       end
-      if (sample_event_i) begin
-        ontime_q <= pending_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int k = 0; k < NUM_LEGS; k++) begin
+        ontime_q[k] <= '0;
       end
+    end else if (sample_event_i) begin
+      ontime_q <= pending_q;
     end
   end
 

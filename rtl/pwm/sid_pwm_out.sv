@@ -19,6 +19,7 @@ module sid_pwm_out
     input logic [15:0] shadow_min_pulse_i,
     input logic running_i,
     input logic clear_i,
+    input logic stop_i,
     input logic changeover_start_i,
     input logic changeover_drop_i,
     input logic sw_valid_i,
@@ -385,16 +386,22 @@ module sid_pwm_out
 
     assign state_o[k] = switch_d;
 
-    // on-time over the sample interval
+    // on-time over the sample interval, restarted when the axis clock stops
     always_ff @(posedge clk_i) begin
-      if (!rst_ni) begin
+      if (!rst_ni || stop_i) begin
         ontime_count_q[k] <= '0;
-        ontime_q[k] <= '0;
       end else if (sample_event_i) begin
         ontime_count_q[k] <= sid_period_t'(switch_d);
-        ontime_q[k] <= ontime_count_q[k];
       end else if (switch_d && ontime_count_q[k] != ONTIME_MAX) begin
         ontime_count_q[k] <= ontime_count_q[k] + sid_period_t'(1);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        ontime_q[k] <= '0;
+      end else if (sample_event_i) begin
+        ontime_q[k] <= ontime_count_q[k];
       end
     end
   end

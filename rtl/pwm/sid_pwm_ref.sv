@@ -19,6 +19,7 @@ module sid_pwm_ref
     input logic [DEAD_W-1:0] dead_low_loaded_i,
     input logic [15:0] min_pulse_loaded_i,
     input logic changeover_i,
+    input logic stop_i,
     output sid_period_t compare_o[NUM_LEGS],
     output sid_period_t period_o,
     output logic hyst_o,
@@ -98,7 +99,7 @@ module sid_pwm_ref
     if (!rst_ni) begin
       compare_seen_q <= 1'b0;
     end else begin
-      compare_seen_q <= changeover_i && (compare_seen_q || (valid_i && !hyst_law));
+      compare_seen_q <= changeover_i && !stop_i && (compare_seen_q || (valid_i && !hyst_law));
     end
   end
   setting_t setting1_q;
@@ -106,8 +107,10 @@ module sid_pwm_ref
   logic [NUM_LEGS-1:0] pos1_q;
   logic [NUM_LEGS-1:0] neg1_q;
 
+  // The power manager gives the axis clock one edge with the stop cause present before it stops
+  // the clock, so a result in flight dies there rather than loading after the clock returns.
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!rst_ni || stop_i) begin
       valid1_q <= 1'b0;
     end else begin
       valid1_q <= valid_i;
@@ -149,7 +152,7 @@ module sid_pwm_ref
   assign alpha_scaled = volt_t'(alpha1_q);
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!rst_ni || stop_i) begin
       valid2_q <= 1'b0;
     end else begin
       valid2_q <= valid1_q;
@@ -195,7 +198,7 @@ module sid_pwm_ref
   assign low01  = (phase2_q[0] < phase2_q[1]) ? phase2_q[0] : phase2_q[1];
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!rst_ni || stop_i) begin
       valid3_q <= 1'b0;
     end else begin
       valid3_q <= valid2_q;
@@ -249,7 +252,7 @@ module sid_pwm_ref
   logic [1:0] lane_phase_q;
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!rst_ni || stop_i) begin
       lane_busy_q  <= 1'b0;
       lane_phase_q <= '0;
     end else if (valid3_q) begin
@@ -293,7 +296,7 @@ module sid_pwm_ref
   logic [1:0] sign5_q;
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!rst_ni || stop_i) begin
       valid5_q <= 1'b0;
     end else begin
       valid5_q <= lane_busy_q;
@@ -327,7 +330,7 @@ module sid_pwm_ref
   logic [1:0] sign6_q;
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!rst_ni || stop_i) begin
       valid6_q <= 1'b0;
     end else begin
       valid6_q <= valid5_q;
@@ -380,7 +383,7 @@ module sid_pwm_ref
   end
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!rst_ni || stop_i) begin
       valid7_q <= 1'b0;
     end else begin
       valid7_q <= valid6_q;
@@ -442,7 +445,7 @@ module sid_pwm_ref
       shadow_setting_q <= '0;
       ready_toggle_q <= 1'b0;
     end else begin
-      if (valid7_q && phase7_q == 2'd2) begin
+      if (valid7_q && phase7_q == 2'd2 && !stop_i) begin
         ready_toggle_q <= !ready_toggle_q;
         shadow_q[0] <= result_q[0];
         shadow_q[1] <= result_q[1];

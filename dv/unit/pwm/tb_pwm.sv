@@ -179,6 +179,11 @@ module tb_pwm;
   int cov_obs_unknown;
   int cov_angle_drop;
 
+  // an edge of the axis clock with the axis disabled or parked clears the reference stage and the
+  // counts, so a slot not written since holds zeros
+  bit m_stopped[NUM_AXES];
+  int cov_stop_drops;
+
   // expected outputs in the current cycle
   bit e_sample[NUM_AXES];
   bit e_job[NUM_AXES];
@@ -331,6 +336,7 @@ module tb_pwm;
     end
     m_obs_pending_known[n] = 1;
     m_ontime_obs_known[n] = 1;
+    m_stopped[n] = 0;
     e_job_apply[n] = 0;
     e_sample[n] = 0;
     e_job[n] = 0;
@@ -388,6 +394,7 @@ module tb_pwm;
     int fire_count;
     bit pushed;
     int closed[3];
+    bit stop;
 
     mode = prm_mode(n);
     enable = cfg.axis_enable[n];
@@ -537,8 +544,11 @@ module tb_pwm;
     // axis domain
     vertex = (m_rising[n] && m_count[n] == 0) || (!m_rising[n] && m_count[n] == m_period[n]);
     e_ready[n] = 0;
+    stop = !enable || pm.parked;
     if (en) begin
-      if (vref.valid[n]) begin
+      if (stop && (vref.valid[n] || m_pipe[n].size() > 0)) cov_stop_drops++;
+      if (stop) m_pipe[n].delete();
+      if (vref.valid[n] && !stop) begin
         reference_t r;
         bit hyst_law;
         hyst_law = vref.law[n] == LAW_HYST_VAR || vref.law[n] == LAW_HYST_LIM;
@@ -554,7 +564,7 @@ module tb_pwm;
         r.resume = hyst_law && m_compare_seen[n];
         m_pipe[n].push_back(r);
       end
-      m_compare_seen[n] = m_changeover[n] && (m_compare_seen[n] ||
+      m_compare_seen[n] = m_changeover[n] && !stop && (m_compare_seen[n] ||
                                               (vref.valid[n] && vref.law[n] != LAW_HYST_VAR &&
                                                vref.law[n] != LAW_HYST_LIM));
 
@@ -660,10 +670,11 @@ module tb_pwm;
         end else if (state && m_acc[n][k] != 65535) begin
           m_acc[n][k]++;
         end
+        if (stop) m_acc[n][k] = 0;
 
         // observer counts close in the cycle before each carrier point
         closed[k] = (state && m_obs_acc[n][k] != 65535) ? m_obs_acc[n][k] + 1 : m_obs_acc[n][k];
-        m_obs_acc[n][k] = point ? 0 : closed[k];
+        m_obs_acc[n][k] = (point || stop) ? 0 : closed[k];
       end
 
       if (sample_now) begin
@@ -678,6 +689,15 @@ module tb_pwm;
         m_obs_pending[n] = fire_from_due ? fire_obs : closed;
         m_obs_pending_known[n] = fire_from_due ? fire_obs_known : 1;
       end
+      if (stop) begin
+        foreach (m_due[n][i]) begin
+          m_due[n][i].obs = '{0, 0, 0};
+          m_due[n][i].obs_known = 1;
+        end
+        m_obs_pending[n] = '{0, 0, 0};
+        m_obs_pending_known[n] = 1;
+      end
+      m_stopped[n] = stop;
       m_request[n] = request_next;
       m_leave[n] = transfer && m_hyst[n] && !m_shadow_hyst[n] && !m_changeover[n];
       if (start_changeover && (!transfer || m_shadow_hyst[n]) && !m_changeover[n]) begin
@@ -705,6 +725,9 @@ module tb_pwm;
         void'(m_pipe[n].pop_front());
         e_ready[n] = 1;
       end
+    end else if (pushed && m_stopped[n]) begin
+      m_due[n][$].obs = '{0, 0, 0};
+      m_due[n][$].obs_known = 1;
     end
 
     // clk_i state
@@ -1571,8 +1594,157 @@ module tb_pwm;
     end
   endtask
 
+  // The axis clock as the power manager gates it: the enable is a register of the axis enable and
+  // of the park state, so the clock takes one edge with the cause present, and returns one cycle
+  // after the enable. Parked falls two cycles after the park state has left PARKED.
+  bit pm_follow;
+  bit park_hold;
+
+  always @(posedge clk) begin
+    if (pm_follow) pm.en_axis <= cfg.axis_enable & ~{NUM_AXES{park_hold}};
+  end
+
+  task automatic stop_axis(input int n, input bit park);
+    if (park) begin
+      pm.parked = 1'b1;
+      park_hold = 1'b1;
+    end else begin
+      cfg.axis_enable[n] = 1'b0;
+    end
+  endtask
+
+  // protection releases the override in the first cycle without a cause
+  task automatic start_axis(input int n, input bit park);
+    if (park) begin
+      park_hold = 1'b0;
+      step(2);
+      pm.parked = 1'b0;
+      trip.released = cfg.axis_enable;
+    end else begin
+      cfg.axis_enable[n] = 1'b1;
+      trip.released[n] = 1'b1;
+    end
+    step(1);
+    trip.released = '0;
+  endtask
+
+  // A reference whose valid comes d cycles before a disable or park, for d from 0 to 10, never
+  // loads: after the axis returns the gates stay off until compares written since then have loaded.
+  task automatic stop_in_flight();
+    int failures;
+    int period;
+    period = 200;
+    failures = 0;
+    all_axes(period, 5, 7, 10, 0, SMP_ZERO, LOAD_ZERO, 0);
+    run_random(3000);
+    pm_follow = 1;
+    park_hold = 0;
+    fixed_ref = 1;
+    fixed_jitter = 0;
+    for (int park = 0; park < 2; park++) begin
+      for (int offset = 0; offset <= 10; offset++) begin
+        int want[3];
+        bit early;
+        bit back;
+        setting_t setting;
+        pause_bfm();
+        while (!cfg.pwm_status[0][0][17]) step(1);
+        step(random_range(0, 2 * period));
+
+        fixed_alpha = alpha_for_compare(30 + 5 * offset, period);
+        @(posedge clk);
+        force_vref[0] = 1;
+        @(negedge clk);
+        step(offset);
+        stop_axis(0, park == 1);
+        step(random_range(100, 400));
+        start_axis(0, park == 1);
+
+        early = 0;
+        for (int i = 0; i < 6 * period; i++) begin
+          checks++;
+          if (cfg.pwm_status[0][0][17] || gate.request[0] != '0 || events.compares_ready[0]) begin
+            early = 1;
+          end
+          step(1);
+        end
+        if (early) begin
+          failures++;
+          mismatch(0, $sformatf("gates or compares after a %s %0d cycles after the valid",
+                                park ? "park" : "disable", offset), 1, 0);
+        end
+
+        // a reference written after the return sets the gates running with its own compares
+        fixed_alpha = alpha_for_compare(120 - 5 * offset, period);
+        setting.dead_high = int'(cfg.cfg[0][W_DEAD][7:0]);
+        setting.dead_low = int'(cfg.cfg[0][W_DEAD][15:8]);
+        setting.min_pulse = int'(cfg.cfg[0][W_MIN][15:0]);
+        reference_compares(0, fixed_alpha, 0, prm_period(0), comp.current_pos[0],
+                           comp.current_neg[0], setting, want);
+        @(posedge clk);
+        force_vref[0] = 1;
+        @(negedge clk);
+        back = 0;
+        for (int i = 0; i < LATENCY + 4 * period && !back; i++) begin
+          step(1);
+          back = cfg.pwm_status[0][0][17];
+        end
+        step(3);
+        checks++;
+        if (!back) begin
+          failures++;
+          mismatch(0, "running after compares written since the return", 0, 1);
+        end else if (int'(cfg.pwm_status[0][2][15:0]) != want[0] ||
+                     int'(cfg.pwm_status[0][2][31:16]) != want[1] ||
+                     int'(cfg.pwm_status[0][3][15:0]) != want[2]) begin
+          failures++;
+          mismatch(0, "compare in use of phase 0 after the return", cfg.pwm_status[0][2][15:0],
+                   want[0]);
+        end
+        $display("cycle %0d: %s %0d cycles after the valid: %s", cycle, park ? "park" : "disable",
+                 offset, early ? "old compares loaded" : "gates off until new compares");
+      end
+    end
+    fixed_ref = 0;
+
+    // stops of random length on random axes while jobs run, half of them with a reference in
+    // flight, against the model
+    lat_min = 3;
+    lat_max = 40;
+    bfm_enable = 1;
+    for (int i = 0; i < 80; i++) begin
+      int n;
+      bit park;
+      n = random_range(0, NUM_AXES - 1);
+      park = random_range(0, 3) == 0;
+      step(random_range(5, 600));
+      if (i % 2 == 0) begin
+        while (!vref.valid[n]) step(1);
+        step(random_range(0, LATENCY + 1));
+      end
+      stop_axis(n, park);
+      step(random_range(1, 300));
+      start_axis(n, park);
+    end
+    step(3000);
+
+    $display("references dropped at a stop %0d, model checks %0d (%0d observer counts unknown)",
+             cov_stop_drops, cov_obs_checks, cov_obs_unknown);
+    if (errors == 0 && failures == 0 && cov_stop_drops >= 50 && checks > 10000) begin
+      $display("TEST PASSED tb_pwm stop_in_flight (%0d checks)", checks);
+    end else begin
+      $display("TEST FAILED tb_pwm stop_in_flight (%0d errors, %0d offsets failed)", errors,
+               failures);
+      $error("tb_pwm stop_in_flight failed");
+    end
+    $finish;
+    // after $finish, verilator still runs the caller on to its next wait
+    forever step(1);
+  endtask
+
   initial begin
     longint watchdog;
+    string test_name;
     errors = 0;
     cov_zero = 0;
     cov_full = 0;
@@ -1648,6 +1820,9 @@ module tb_pwm;
     cov_obs_checks = 0;
     cov_obs_unknown = 0;
     cov_angle_drop = 0;
+    cov_stop_drops = 0;
+    pm_follow = 0;
+    park_hold = 0;
     for (int n = 0; n < NUM_AXES; n++) begin
       angle_back[n] = -1;
       cfg.cfg[n] = '0;
@@ -1670,6 +1845,7 @@ module tb_pwm;
       cfg.cfg[n][W_PHASE] = sid_word_t'(n * 100);
     end
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "";
     void'($urandom(seed));
     all_axes(200, 5, 7, 10, 0, SMP_ZERO, LOAD_ZERO, 0);
     step(4);
@@ -1678,6 +1854,7 @@ module tb_pwm;
     bfm_enable = 1;
     step(50);
     for (int n = 0; n < NUM_AXES; n++) set_enable(n, 1);
+    if (test_name == "stop_in_flight") stop_in_flight();
 
     // every load mode under every sample mode
     $display("cycle %0d: every load mode under every sample mode", cycle);
