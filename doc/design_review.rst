@@ -10,7 +10,8 @@ who had only the requirements and the changed part of the specification. C1, D1,
 found in testing. RS1 to RS5 come from a review of the resolver interface by one reviewer who had only
 the requirements and the plan, and SL1 to SL8 from a review of the sensorless observer by one reviewer
 who had only the requirements and the plan. E1 was found while the observer's tests were written,
-and E2 and E3 while the tests of asynchronous sampling on a sensorless axis were written. A row whose test has not landed, or whose fix is not built, says so. Tests are named as in
+and E2 and E3 while the tests of asynchronous sampling on a sensorless axis were written. E4 to E9 are
+faults found at the block's ports after the observer was built, and while they were mended. A row whose test has not landed, or whose fix is not built, says so. Tests are named as in
 ``dv/tests.txt`` and run by ``make test``.
 
 .. list-table::
@@ -551,3 +552,54 @@ and E2 and E3 while the tests of asynchronous sampling on a sensorless axis were
        and the README lists it. Taking only samples delivered before the job event would change the
        asynchronous mode of every axis.
      - ``top_sl_async_edge`` (fails, listed as a known failure)
+   * - E4
+     - A disable or park while a job's compares are in the modulator's reference stage: the stage runs
+       on the axis clock, which stops while the axis is disabled or parked, so it held the result and
+       released it when the clock returned. The shadow took compares computed before the disable and
+       the gates switched about 2,800 cycles after the re-enable, before any job issued after it had
+       loaded.
+     - high
+     - The axis clock takes one edge with the stop cause present, and the stage drops every result in
+       flight there. The modulator's on-time counts for the observer restart on the same edge.
+     - ``pwm_stop_in_flight``, ``top_disable_ref``, ``top_disable_ref_deadbeat``, ``top_disable_short``,
+       ``top_disable_park``, ``top_disable_park_hyst``
+   * - E5
+     - A disable nine cycles after ``vref.valid`` fired the bound checker's reference-latency
+       assertion, whose attempt was disabled only while ``en_axis`` was low. Verilator fired it and the
+       simulator did not: the disable condition rose and fell while the axis clock was stopped, which
+       aborts the attempt asynchronously under the language's rules, and Verilator samples it only at
+       clock edges.
+     - medium
+     - The assertion follows each valid through the stage and excuses a result with a stop cause in
+       its window; a second one states that nothing is left in flight when the clock stops.
+     - ``top_disable_ref`` (a disable at v+9), ``pwm_stop_in_flight``
+   * - E6
+     - A disable and re-enable shorter than a job: the datapath clock runs to the job's ``done``, so
+       its ``vref.valid`` reached the re-enabled modulator, and a sensorless job's observer entry
+       reached the restarted observer slot as its first update.
+     - high
+     - A job whose axis is disabled in any cycle from its issue gives no ``vref.valid`` and no observer
+       entry; its state, STATUS words and record are still written.
+     - ``dp_disable``
+   * - E7
+     - Four deadbeat axes at 200 kHz staggered a quarter period, sample event on a modulator tick: 161
+       cycles from the last filter output to the compares against 160, because the CORDIC and the
+       datapath each waited a cycle for their clocks to start.
+     - medium
+     - Both clocks are woken a cycle ahead of their work, angles are issued in their event's cycle
+       and an idle CORDIC takes a request into its core at once (156 cycles at worst).
+     - ``top_latency_sweep``, ``pm``, ``sched``, ``cordic``
+   * - E8
+     - The index check completes three cycles after the capture and cleared the illegal flag on a
+       pass whatever was raised in between: A and B changing together one to three cycles after Z
+       lost the encoder fault.
+     - high
+     - A pass clears only the transitions up to its own index, and the specification gives the
+       check's cycles.
+     - ``angle_index_timing``, ``top_index_illegal``
+   * - E9
+     - A job picked in the cycle in which ``angle.valid`` rose lost its restart flag, because the
+       issue cleared the request that the job did not yet carry.
+     - medium
+     - An init or restart request raised in the pick cycle goes with the picked job.
+     - ``sched`` (a short loss of the angle)

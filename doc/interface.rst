@@ -728,8 +728,9 @@ next valid of its axis, so a value from before the stop is never shown. SDM_DATA
 
 ``sample.fault[n][c]`` is the live level stuck[c] or clk_missing[n] of the axis.
 
-When an axis stops, its decimations in flight are dropped, so no valid of the sample or comparator
-interface follows the stop.
+When an axis stops, its decimations in flight are dropped. A valid of the sample or comparator
+interface whose output was registered in the last running cycle still comes in the first cycle of the
+stop, with the data and values of the inactive channels reading zero, and no valid comes later.
 
 Comparator filter
 -----------------
@@ -1129,7 +1130,7 @@ Ports
      - ``sample_event`` and ``job_event`` per axis
    * - ``angle``
      - ``sid_angle_if.angle``
-     - requests to the CORDIC; ``omega`` and ``valid`` per axis
+     - requests to the CORDIC and their clock wake ``req_wake``; ``omega`` and ``valid`` per axis
    * - ``fault``
      - ``sid_fault_if.angle``
      - ``encoder`` trip cause per axis, a level
@@ -1178,13 +1179,24 @@ Index
 
 The index event is the rising edge of filtered Z. It pulses ``cfg.evt_index[n]`` and captures the
 position, including a count made in the same cycle, into INDEX_POS. The first index after reset or
-after a change of CPR or POLE_PAIRS sets the reference. At every later index the deviation is the
-captured position minus the reference, taken modulo CPR into the range -CPR/2 to CPR/2. When
-INDEX_CHECK is set and the magnitude of the deviation exceeds INDEX_TOL, the count flag is raised.
-A check within the tolerance clears both the count flag and the illegal flag. When INDEX_RESET is set
-the reference is 0 and each index sets the position to 0 after the check, which also sets the
-mechanical angle to zero. A Z pulse that is wider than one state is captured one count later in
-reverse than forward, so INDEX_TOL must be at least 1 for such an encoder.
+after a change of CPR or POLE_PAIRS sets the reference. Every later index is checked: the deviation
+is the captured position minus the reference, taken modulo CPR into the range -CPR/2 to CPR/2, and
+INDEX_DEV takes it. A check passes when the magnitude of the deviation is at most INDEX_TOL and
+fails otherwise. A passing check clears the count flag and the illegal flag. A failing check raises
+the count flag and counts in INDEX_ERRORS only when INDEX_CHECK is set. Indexes are checked,
+INDEX_DEV is updated and a passing check clears the illegal flag whatever the value of INDEX_CHECK.
+When INDEX_RESET is set the reference is 0 and each index sets the position to 0 after the check,
+which also sets the mechanical angle to zero. A Z pulse that is wider than one state is captured one
+count later in reverse than forward, so INDEX_TOL must be at least 1 for such an encoder.
+
+The check takes three cycles after the capture. With Z rising at the pins in cycle t, the index
+event pulses and INDEX_POS changes in cycle t + GLITCH + 4, like a count from A and B changing in
+cycle t. The check completes in cycle t + GLITCH + 7, in which INDEX_DEV, INDEX_ERRORS and the count
+flag change and a passing check clears the flags. The check reads INDEX_TOL and INDEX_CHECK in cycle
+t + GLITCH + 6, and a restart of tracking before that cycle drops it. A check covers the illegal
+transitions of A and B at the pins up to cycle t only. An illegal transition from cycle t + 1 on
+keeps the illegal flag set even when it comes before the check completes. The checks of successive
+indexes complete in the order of the indexes.
 
 Angle
 -----
@@ -1271,13 +1283,35 @@ A core reset sets VERTEX, OUT and the tag of OUT of every axis to zero, so a PAI
 made in asynchronous mode before the axis's first sample event uses angle 0.
 
 Both angles are formed on one shared multiplier that takes one angle per cycle, vertices first and
-lowest axis first, three cycles from issue to result. Requests go to the CORDIC one per cycle on
+lowest axis first, three cycles from issue to result. An angle is issued in the cycle of its event
+when the multiplier is free in that cycle, from the theta and omega present, and otherwise in a
+later cycle from the values taken at the event. Requests go to the CORDIC one per cycle on
 ``req_valid`` and ``req_ready``, lowest axis first and PAIR_PARK before PAIR_OUT within an axis. A
-request stays valid with the same contents until it is accepted. With no other axis active and
-``req_ready`` high, PAIR_PARK is accepted at the sixth rising edge after the edge that samples
-``job_event`` and PAIR_OUT at the seventh. A job event that arrives while the previous request of
-the same pair has not been presented replaces it, so an axis never has more than one request of
-each pair waiting.
+PAIR_PARK request waits while the vertex of the axis is being formed and can be presented in the
+cycle after the vertex is written. A request stays valid with the same contents until it is
+accepted.
+
+``req_wake`` is high in every cycle in which a request waits to be presented, which is the cycle
+before it is presented when ``req_valid`` is low. The power manager enables the CORDIC clock from
+the following cycle, so no clock start delays an acceptance. With no other axis active and the
+queue not full, each request is accepted in the cycle in which it is first presented, at these
+rising edges after the edge that samples the event:
+
+.. list-table::
+   :header-rows: 1
+
+   * - events
+     - PAIR_PARK
+     - PAIR_OUT
+   * - ``sample_event`` and ``job_event`` in one cycle (synchronous mode)
+     - fourth
+     - sixth
+   * - ``job_event`` alone (asynchronous mode)
+     - second, or the fourth after the edge that samples the latest sample event when that is later
+     - fifth
+
+A job event that arrives while the previous request of the same pair has not been presented
+replaces it, so an axis never has more than one request of each pair waiting.
 
 Every job event of an axis takes an event tag, the number of job events of the axis since reset
 modulo 4, so the first event after reset has tag 0. Both requests made for an event carry its tag on
@@ -1326,9 +1360,11 @@ Encoder fault
 -------------
 
 ``fault.encoder[n]`` is high while the illegal flag, the count flag or the Hall flag of axis n is
-set. The illegal and count flags are cleared by an index whose check passes, or by clearing their
-enable bit. The Hall flag follows the filtered code. The flags are registered, so the fault rises
-one cycle after the event that sets a flag.
+set, and changes in the cycle in which a flag changes. The flags are registered. The illegal flag
+rises in the cycle after the filtered transition, that is in cycle t + GLITCH + 4 for A and B
+changing at the pins in cycle t. The count flag rises when a failing check completes (Index).
+The illegal and count flags are cleared by an index whose check passes, or by clearing their enable
+bit. The Hall flag follows the filtered code one cycle late.
 
 Configuration words
 -------------------
@@ -1365,7 +1401,7 @@ Every field resets to 0 with the host's register file. Reserved bits are ignored
    * -
      - 24
      - INDEX_CHECK
-     - count check at each index enabled
+     - a failing check raises the count flag; every index is checked whatever this bit is
    * -
      - 25
      - INDEX_RESET
@@ -1474,7 +1510,7 @@ Status words
    * -
      - 31:16
      - INDEX_ERRORS
-     - failed count checks, saturating, cleared by reset
+     - failed checks while INDEX_CHECK is set, saturating, cleared by reset
    * - 22 ENC_INDEX_DEV
      - 31:0
      - INDEX_DEV
@@ -1498,10 +1534,10 @@ correction runs on a separate stage. It multiplies the residual by 2 pi with shi
 gives r in radians, and forms r c and r s on one multiplier with two pipeline stages (the product
 as a carry-save pair, then its sum). Requests wait in a queue of eight, served in arrival order, and
 results leave in that order as a one-cycle ``res_valid`` with axis, pair, event tag (``res_tag``, the
-request's ``req_tag``), sine and cosine. A request
-accepted into an empty, idle CORDIC has ``res_valid`` high in the 24th cycle after the cycle of
-acceptance, and eight requests accepted back to back are all out within 24 + 7 x 16 = 136 cycles of
-the first acceptance.
+request's ``req_tag``), sine and cosine. A request accepted into an empty queue while the rotation
+stage is free enters that stage in its cycle of acceptance. It has ``res_valid`` high in the 23rd
+cycle after the cycle of acceptance, and eight requests accepted back to back into an idle CORDIC
+are all out within 23 + 7 x 16 = 135 cycles of the first acceptance.
 
 ``req_ready`` is low while the queue holds eight requests, while ``pm.en_cordic`` is low and in the
 cycle after reset. ``pm.cordic_busy`` is high while a request is queued or in progress and in the
@@ -1627,13 +1663,16 @@ order stays total, so a slot is still picked. A running job is never preempted.
 A slot is picked in cycle c when ``pm.en_dp`` is high, ``job.busy`` is low, ``pm.park_stop`` is low,
 ``job.issue`` is low in cycle c and ``cfg.apply`` is low in cycles c and c-1. ``job.issue`` pulses in
 cycle c+1 with every field valid in that cycle. A slot whose last input arrives in cycle a is ready in
-cycle a+1 and is issued in cycle a+2 at the earliest, or in cycle a+3 when the datapath clock has first
-to be enabled. The scheduler is work-conserving: a ready slot is picked in every cycle that meets these
-conditions, unless an apply is given instead (see Preparation, banks and apply).
+cycle a+1 and is issued in cycle a+2 at the earliest. The scheduler is work-conserving: a ready slot is
+picked in every cycle that meets these conditions, unless an apply is given instead (see Preparation,
+banks and apply).
 
-``pm.dp_request`` is high while a slot is ready, a preparation chunk is wanted or an apply reservation
-is held, unless ``pm.park_stop`` is high, and in every cycle with ``job.issue``, so the datapath clock
-stays on until ``job.busy`` takes over.
+``pm.dp_request`` is high in the cycle in which the last input of a triggered slot arrives (not in a
+cycle in which the slot is triggered or emptied), while a slot is ready, a preparation chunk is wanted
+or an apply reservation is held, unless ``pm.park_stop`` is high, and in every cycle with
+``job.issue``. The datapath clock therefore runs from the cycle in which a slot is first ready, so a
+clock start never delays a pick, and it stays on until ``job.busy`` takes over. A slot that is
+skipped at its check costs one enabled cycle.
 
 .. list-table::
    :header-rows: 1
@@ -1802,7 +1841,9 @@ with ``init`` when the axis has a restart request. A restart request is raised b
 init request except the law change (release of a trip after re-arm, a rising enable, the end of park
 and every cycle of override) and by a rising ``angle.valid[n]``, because the gates were held off while
 the angle was not valid. It is 1 after reset and is cleared with the init request. A law change to
-PI by apply therefore gives ``init`` alone, and a job after an outage gives both.
+PI by apply therefore gives ``init`` alone, and a job after an outage gives both. An init or restart
+request raised in the pick cycle of a job is carried by that job, because its issue clears the
+request. A slot can be picked in the cycle in which ``angle.valid[n]`` rises, for example.
 
 Latency measurement
 -------------------
@@ -1959,6 +2000,8 @@ The bound checker ``sid_sched_checker`` states these properties:
 
 * ``job.issue`` follows a cycle with ``pm.en_dp`` high, ``job.busy`` low and ``pm.park_stop`` low, and
   never comes in two consecutive cycles.
+* A slot that becomes ready follows a cycle with ``pm.dp_request`` high, unless ``pm.park_stop`` was
+  high in that cycle.
 * Every slot that becomes ready is issued exactly once, or counted as a refill overrun, or emptied by a
   disable or park, and a control job is issued only for a ready slot.
 * A skipped slot is never issued, and no control job is issued while the coefficients of its axis are
@@ -2012,7 +2055,8 @@ Ports
    * - ``cfg``
      - ``sid_cfg_if.dp``
      - active parameter sets ``prm`` (words 0 to 24), shadow sets ``prm_shadow`` (preparation),
-       ``coef_active``, CFG words 48 to 55; drives STATUS words 48 to 55 and ``dp_coef``
+       ``coef_active``, ``axis_enable``, CFG words 48 to 55; drives STATUS words 48 to 55 and
+       ``dp_coef``
    * - ``pm``
      - ``sid_pm_if.dp``
      - operand isolation ``isolate_dp``; drives ``dp_busy``
@@ -2117,7 +2161,7 @@ The datapath latches every job field in the issue cycle. Counting the issue cycl
      - cycle 2
      - cycle 2
      - cycle 2
-   * - ``vref.valid[axis]`` (not when ``job.hold`` is set)
+   * - ``vref.valid[axis]`` (not for a hold job or a job whose axis is disabled, see Outputs)
      - cycle 84
      - cycle 108
      - cycle 90
@@ -2639,7 +2683,9 @@ rounded to an 18-bit mantissa, and e_hat keeps the unturned value. These instruc
 to the cycle before ``done`` and write ``obs.e_alpha`` and ``obs.e_beta`` directly, so both can change
 in the cycles before ``obs.valid`` and are valid only with it. ``obs.valid`` pulses
 OBS_ENTRY_DELAY = 6 cycles after ``done``, with ``obs.axis`` of the job and ``obs.age`` equal to
-``job.age`` plus the cycles from the issue to ``obs.valid``, saturated at 65535. The next job can
+``job.age`` plus the cycles from the issue to ``obs.valid``, saturated at 65535. The entry is dropped
+when the job's axis is disabled in any cycle from its issue to the cycle before ``obs.valid``.
+The next job can
 issue in the second cycle after ``done``, as after any job. A core reset between ``done`` and ``obs.valid`` drops the
 entry.
 
@@ -2663,8 +2709,14 @@ Outputs round to Q1.15 by round half up (floor(x 2^15 + 1/2)) and saturate to [-
 Under the PI and deadbeat laws ``vref.v_alpha[n]`` and ``vref.v_beta[n]`` carry v_alpha and v_beta, and
 ``vref.law[n]`` takes ``job.law`` with them. The hysteresis-reference program writes the values given
 in its section. ``vref.valid[n]`` pulses once per control job, except a
-hold job, which leaves all three unchanged. ``vref.i_alpha_ref[n]`` and ``vref.i_beta_ref[n]`` are
-written only by the hysteresis-reference program and keep their values under the other laws.
+hold job, which leaves all three unchanged. A job whose axis is disabled (``cfg.axis_enable[n]``
+low) in any cycle from its issue to the cycle before its ``vref.valid`` also gives no ``vref.valid``
+and leaves the references unchanged, so that no voltage computed before a disable reaches the
+modulator after the axis is enabled again. Its state, STATUS words and record are written as usual.
+The bound checker ``sid_dp_checker`` states that every ``vref.valid`` comes from a job whose axis
+was enabled in every cycle from its issue to the cycle before. ``vref.i_alpha_ref[n]`` and
+``vref.i_beta_ref[n]`` are written only by the hysteresis-reference program and keep their values
+under the other laws.
 
 The reported currents are i_d and i_q, under the deadbeat law the corrected currents of its step 3.
 The reported voltages vd and vq are m'_d and m'_q, the limited
@@ -3175,6 +3227,12 @@ stage. The carrier, the events and the gate-enable state run on the ungated cloc
 carrier phase survives clock gating. The reference stage, the compares, the dead-time stage and the
 on-time measurement run on the axis clock ``clk_axis_i``. Both parts are reset by ``rst_ni``.
 
+The power manager stops the axis clock while the axis is disabled or parked, after one further edge
+that ends the first cycle with ``cfg.axis_enable[AXIS]`` low or ``pm.parked`` high (see Power manager,
+Domain enables). The modulator uses that edge to drop the results in the reference stage and the
+on-time counts under way, as given in Reference stage and in Hysteresis law and on-time measurement,
+so that none of them is released after the clock returns.
+
 Ports
 -----
 
@@ -3345,6 +3403,11 @@ of cycle v+9, and
 ``event.compares_ready[AXIS]`` is high in cycle v+10. A new valid may come every three cycles. A second
 result before the shadow is transferred replaces the first.
 
+The stage counts these cycles on the axis clock. A result is dropped, with no write into the shadow
+and no ``compares_ready``, when ``cfg.axis_enable[AXIS]`` is low or ``pm.parked`` is high in any of
+its cycles v to v+9. A result is therefore never in flight while the axis clock is stopped, and a
+``vref.valid`` that comes while it is stopped is not seen at all.
+
 Load points
 -----------
 
@@ -3429,7 +3492,10 @@ since it was last cleared, and is high in that load-point cycle. It is cleared, 
   cycle with the angle not valid.
 
 Compares count as written when their ``compares_ready`` comes after the last cycle with a cause, even
-if their ``vref.valid`` came before it. While the running flag is low every request is low, and so is
+if their ``vref.valid`` came before it, except that a disable or park drops the results in the
+reference stage (see Reference stage). The compares that set the running flag again after a disable
+or park therefore come from a ``vref.valid`` in a cycle after the last one with a cause. While the
+running flag is low every request is low, and so is
 every request in the cycle of ``trip.released[AXIS]``, so that no request of the compares from before
 a trip reaches the gates when the override ends.
 
@@ -3514,7 +3580,8 @@ In every law, each phase counts the cycles in which its switching state is high.
 ``sample_event`` cycle the three counts (saturating at 65535) go to ``sw.ontime[AXIS][k]``, which
 change in the following cycle and then hold until the next event. A count covers
 the cycles from one sample event up to the cycle before the next. The axis clock must run for the count to
-advance.
+advance, and the counts restart at 0 in every cycle of the axis clock with ``cfg.axis_enable[AXIS]``
+low or ``pm.parked`` high, so a count that spans a stop of the axis clock holds only cycles after it.
 
 Each phase also counts the cycles in which its switching state is high over every interval between
 two consecutive carrier points of the sample mode, from a carrier point's cycle up to the cycle before
@@ -3522,7 +3589,11 @@ the next, in every law and in synchronous and asynchronous mode. The counts of t
 a carrier point are kept with that point's event while its delay runs. At the end of each
 ``sample_event`` cycle they go to ``sw.ontime_obs[AXIS][k]``, which changes in the following cycle and
 holds until the next event. A carrier point that finds no free delay, or whose event is not given,
-gives no new counts. Counts saturate at 65535, and a reset clears them. When two delays run out
+gives no new counts. Counts saturate at 65535, and a reset clears them. In every cycle of the axis
+clock with ``cfg.axis_enable[AXIS]`` low or ``pm.parked`` high the counts are cleared, those kept
+with an event included. An interval that spans a stop of the axis clock therefore counts only cycles
+after it, and an event after a stop whose carrier point came before the axis clock ran again with the
+axis enabled and not parked gives zeros. When two delays run out
 together after a change of EVENT_DELAY, the one event takes the counts of one of the two points.
 
 Changeover from hysteresis
@@ -3976,7 +4047,7 @@ Ports
      - enables, ``isolate_dp``, ``parked`` and ``park_stop`` to the units; activity from them
    * - ``angle``
      - ``sid_angle_if.pm``
-     - ``req_valid``, a pending CORDIC request
+     - ``req_valid``, a pending CORDIC request, and ``req_wake``, a request to be presented
    * - ``clk_dp_o``
      - out
      - datapath clock
@@ -4012,7 +4083,7 @@ own idle state.
    * - ``en_dp``
      - ``dp_request`` or ``dp_busy``
    * - ``en_cordic``
-     - ``angle.req_valid`` or ``cordic_busy``
+     - ``angle.req_valid``, ``angle.req_wake`` or ``cordic_busy``
    * - ``en_axis[n]``
      - ``cfg.axis_enable[n]`` and the park state is not parked (see Park)
    * - ``en_filter[n]``
@@ -4023,8 +4094,15 @@ own idle state.
    * - ``en_cap``
      - ``cap_busy`` and not ``parked``
 
+The scheduler raises ``dp_request`` in the cycle of a slot's last input (see Loop scheduler, Ordering
+and issue), and the angle unit raises ``req_wake`` in the cycle before it presents a CORDIC request
+(see Angle, speed and CORDIC, Event angles and CORDIC requests). The datapath and CORDIC clocks
+therefore already run when a slot is first ready or a request is first presented, and no work waits
+for a clock start.
+
 ``isolate_dp`` is a register that takes the inverse of the ``en_dp`` condition, so it is low in exactly
-the cycles in which ``en_dp`` is high outside reset. The datapath forces its multiplier operands to zero
+the cycles in which ``en_dp`` is high, apart from each reset cycle and the cycle after it, where the
+reset holds ``en_dp`` high. The datapath forces its multiplier operands to zero
 while it is high.
 
 Every enable is also high in each cycle in which ``rst_ni`` or ``presetn_i`` is low, because a
@@ -4163,7 +4241,9 @@ that ``en_res`` is high in the cycle after a cycle with a resolver on or ``res_b
 ``en_filter[n]`` is high in the cycle after a cycle in which axis n lends with a channel enabled, that no
 modulator domain is enabled without its filter domain, that the filter domain of an axis that does not
 lend is low from the second cycle of PARKED on (with the same exception),
-that ``en_dp`` is high in the cycle after ``dp_request`` or ``dp_busy``, that the axis enables and
+that ``en_dp`` is high in the cycle after ``dp_request`` or ``dp_busy``, that ``en_cordic`` is high in
+the cycle after ``angle.req_valid``, ``angle.req_wake`` or ``cordic_busy``, that ``isolate_dp`` is the
+inverse of ``en_dp`` in every cycle that neither is nor follows a reset cycle, that the axis enables and
 ``en_dp`` are low from the second cycle of PARKED on (unless a reset was asserted in the previous
 cycle), that ``en_cap`` is low from the second cycle of ``parked`` on (with the same exception), that
 ``parked`` implies ``park_stop``, and that
