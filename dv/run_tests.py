@@ -510,7 +510,7 @@ def main():
     parser.add_argument("--seed", default="1")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=1800)
-    parser.add_argument("--build-timeout", type=int, default=2400)
+    parser.add_argument("--build-timeout", type=int, default=3600)
     parser.add_argument("--only", default="")
     parser.add_argument("--no-verilator", action="store_true")
     parser.add_argument("--nice", type=int, default=5)
