@@ -651,10 +651,11 @@ module tb_top;
   `include "tb_sensorless_model_tests.svh"
   `include "tb_sensorless_system_tests.svh"
   `include "tb_sensorless_async_tests.svh"
-  `include "tb_step_angle_tests.svh"
-  `include "tb_latency_tests.svh"
-  `include "tb_index_tests.svh"
   `include "tb_disable_tests.svh"
+  `include "tb_index_tests.svh"
+  `include "tb_latency_tests.svh"
+  `include "tb_step_angle_tests.svh"
+  `include "tb_sensorless_hyst_tests.svh"
 
   initial begin
     rst_n   = 1'b0;
