@@ -82,6 +82,11 @@ Law changes
      - ``top_hyst_to_deadbeat`` (fails its bumpless bound, a known failure; its run still shows the
        case)
      - ``cover_law_hyst_to_deadbeat``
+   * - LAW-7
+     - Deadbeat iq steps and id and iq steps on a matched plant at 20 rotor angles over the turn and
+       steps of 0.1 to 0.2 per unit of either sign, every sample from the second within 2% of the step.
+     - ``top_deadbeat_step_angle`` (fails at the third and fourth samples, a known failure)
+     - no cover point; the test's own checks at each point
 
 Duty limits and voltage circle
 ==============================
@@ -253,6 +258,12 @@ Load and sample modes
      - Jobs from the asynchronous loop timer, off the carrier points.
      - ``top_async_refresh``, ``top_async_vertex``
      - ``cover_mod_sample_timer``
+   * - MOD-10
+     - Four deadbeat axes at 200 kHz staggered a quarter period over event delays on and between
+       modulator ticks, all four stagger orders and the divider and OSR pairs at the edges of their
+       range: latency within 160 cycles and datapath duty within 25% at every configuration.
+     - ``top_latency_sweep``
+     - no cover point; the test's own checks at each configuration
 
 Host interface and sigma-delta bank
 ===================================
@@ -516,6 +527,13 @@ Park and resets
      - Park is left with the axes enabled and their gates run again.
      - ``top_sys_cap_park``, ``top_sys_cap_ring_park``, ``top_park_resume``
      - ``cover_prk_exit_traffic``
+   * - PRK-3
+     - A disable or park with a voltage reference in the modulator's reference stage, and a disable
+       while the job runs in the datapath: no compares or observer entry from before the outage, the
+       gates off until a job issued after it has loaded.
+     - ``top_disable_ref``, ``top_disable_ref_deadbeat``, ``top_disable_short``, ``top_disable_park``,
+       ``top_disable_park_hyst``, ``pwm_stop_in_flight``, ``dp_disable``
+     - no cover point; the modulator's and the datapath's bound checkers state the drop
    * - RST-1
      - A core reset alone while the gates of an axis switch.
      - ``top_sys_reset_first_access``, ``top_reset_core_running``, ``top_reset_core_mid``,
@@ -769,6 +787,11 @@ with PSLVERR whose setup cycle breaks the named rule of the specification.
        from the first job after the enable, and the angle error within 2 degrees.
      - ``top_sl_async``, ``top_sl_async_edge``
      - ``cover_sls_job_reseed``, ``cover_sls_slot_update``, ``cover_sls_slot_valid``
+   * - SLS-10
+     - Tracking under the variable hysteresis law at the handover speed and at back EMF 0.2 and 0.45
+       per unit in both directions, against the angle and speed targets of PI.
+     - ``top_sl_track_hyst``
+     - no cover point; the test's own checks at each speed
 
 Sensorless observer in its units and in the closed loop
 =======================================================

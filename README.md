@@ -147,12 +147,12 @@ duration, and the line before the tally gives the whole run.
 
 | quantity | target | measured | make target |
 | --- | --- | --- | --- |
-| last filter output to compares in the modulator's shadow, four deadbeat axes at 200 kHz staggered a quarter period | 160 cycles | 154 cycles on every axis, measured by the testbench from the interfaces | `make test` (top_deadbeat_latency) |
-| datapath clock enable at that load | at most 25% | 24.2% (longest enable 121 cycles) | `make test` (top_deadbeat_latency) |
-| the same under PI | | 130 cycles, 19.0% | `make test` (top_four_axis) |
-| hysteresis on one axis, deadbeat on three | 160 cycles on the deadbeat axes | 160 cycles, 22.9%; every switching change 6 cycles after its comparator output | `make test` (top_hyst_load) |
+| last filter output to compares in the modulator's shadow, four deadbeat axes at 200 kHz staggered a quarter period | 160 cycles | 156 cycles at worst over 60 configurations: event delays on and between modulator ticks and at the group delay, all four stagger orders and the divider and OSR pairs 16/25, 16/125, 25/16, 40/25 and 40/50 (a sample event on a modulator tick is the worst case); SCHED_LATENCY equal to the testbench's figure from the interfaces; 149 cycles at the delay of `top_deadbeat_latency` | `make test` (top_latency_sweep, top_deadbeat_latency) |
+| datapath clock enable at that load | at most 25% | 24.2% at every configuration (longest enable 121 cycles) | `make test` (top_latency_sweep, top_deadbeat_latency) |
+| the same under PI | | 125 cycles, 19.0% | `make test` (top_four_axis) |
+| hysteresis on one axis, deadbeat on three | 160 cycles on the deadbeat axes | 155 cycles, 22.9%; every switching change 6 cycles after its comparator output | `make test` (top_hyst_load) |
 | domains enabled while parked | encoder and register domains only | 0 enabled cycles of the datapath, CORDIC, filter, modulator, resolver and capture domains over 10,096 parked cycles, counters equal to the testbench's count | `make test` (top_cap_park) |
-| iq step with a matched plant, deadbeat | within 2% in two samples | 1.16% of the step at the second sample and at most 1.41% over the twelve after it; a step of id and iq together reaches 2.94% (see known issues) | `make test` (top_deadbeat_step) |
+| iq step with a matched plant, deadbeat | within 2% in two samples | not met: over 20 rotor angles from 0 to 0.9375 electrical turn, iq steps of 0.1 to 0.2 per unit of either sign reach 4.09% of the step at worst, at the third or fourth sample, and 119 of 180 exceed 2%; every step is within 1.14% at the second sample and 1.19% from the fifth (see known issues) | `make test` (top_deadbeat_step_angle, top_deadbeat_step) |
 | dq currents and voltages against double precision, 10,000 random deadbeat jobs with random filter shares (4,305 on the voltage circle, 1,650 with a cross-coupling voltage at or above the DC link) | within 2 LSB | largest error id 0.51, iq 0.51, vd 1.03, vq 1.20, v_alpha 0.89, v_beta 1.13 LSB, the worse of the two simulators | `make test` (dp_deadbeat) |
 | the same, 10,000 random PI jobs | within 2 LSB | largest error 1.16 LSB (v_alpha) | `make test` (dp) |
 | the same, 10,000 random hysteresis-reference jobs | within 2 LSB | largest error id 0.50, iq 0.50, measured vd 0.71, vq 0.90, hold voltage v_alpha 0.83, v_beta 0.85 LSB, the worse of the two simulators | `make test` (dp_hyst_ref) |
@@ -163,6 +163,9 @@ duration, and the line before the tally gives the whole run.
 | driver-fault pin to all gates of the axis safe | | 4 cycles, two of them in the synchronizer | `make test` (top_corner_trip_commit, top_corner_trip_gated) |
 | hysteresis current error | the specification's band plus loop-delay bound | 0.58 of the bound in the variable form, 0.71 in the limited form | `make test` (top_hyst_track_var, top_hyst_track_lim) |
 | capture pre-trigger history | | 224 records before a fault trigger with 32 after, none missing or repeated | `make test` (top_cap_pretrigger) |
+| a disable or park with a voltage reference in the modulator's reference stage (ENABLE low from each cycle v to v+9 after it under PI and deadbeat, outages of 2 to 9 cycles, park around v under PI and hysteresis) | gates all-off until the compares of a job issued after it have loaded | all-off in every case, no compares from before the outage, gates back within one carrier period of the first new job's load point; at unit level a stop 0 to 10 cycles after a valid and 80 random stops | `make test` (top_disable_ref, top_disable_ref_deadbeat, top_disable_short, top_disable_park, top_disable_park_hyst, pwm_stop_in_flight) |
+| a disable of a job's axis while the job runs, PI, deadbeat and hysteresis reference, with and without the observer | no voltage reference and no observer entry from the job | none in any window from the issue to the entry, every other job's reference and entry as before | `make test` (dp_disable) |
+| an illegal A and B transition 1 to 4 cycles after an index that passes its check | illegal flag kept, encoder cause latched | kept and latched; every status field in every cycle over 37 cases as the specification gives them | `make test` (angle_index_timing, top_index_illegal) |
 | CORDIC sine and cosine | at least 24 correct bits | largest error 4.8 LSB of Q2.30 | `make test` (cordic) |
 | resolver angle and speed against double precision, 10,000 random tracking updates with skips and set changes | within 2 LSB | largest error psi 0.020 and angle 0.020 LSB of 2^-16 turn, speed 0.306 LSB of 2^-32 turn per cycle, the worse of the two simulators, over four shards of 2,500 updates with seeds 1 to 4 | `make test` (rdc_track_random) |
 | filter outputs of a mark to the angle unit holding the new angle, one resolver | 48 cycles (budget) | 37 cycles: the update 33 cycles after the samples, taken by the angle unit 4 cycles later | `make test` (rdc_queue, top_res_track) |
@@ -173,13 +176,13 @@ duration, and the line before the tally gives the whole run.
 | deadbeat iq step with a matched plant on a resolver axis | within 2% in two samples | 1.26% at most from the second sample (see known issues for other rotor angles) | `make test` (top_res_deadbeat_step) |
 | open sine or cosine winding at resolver angle 0 and at another angle, lost excitation, stuck bit | trip within two excitation periods (40,000 cycles) with a count of one | 7,723 to 8,269 cycles for the windings and the excitation, 1,273 for the stuck bit, one trip each | `make test` (top_res_faults) |
 | motor axis enabled on a resolver that is not valid | gates all-off until the angle is valid | all-off through 43 skipped slots, first job after VALID with its Park angle within 0.065 electrical degree | `make test` (top_res_rs1) |
-| three motors, two on resolvers, one lender, deadbeat at 200 kHz staggered | 160 cycles, 25% datapath duty | 154 cycles on every motor axis, 18.15% | `make test` (top_res_load) |
+| three motors, two on resolvers, one lender, deadbeat at 200 kHz staggered | 160 cycles, 25% datapath duty | 149 cycles on every motor axis, 18.15% | `make test` (top_res_load) |
 | domains enabled while parked with resolvers | encoder, register and resolver domains and the lenders' filter domains only | GLB_STATUS 0x00010a0b: the lender's filter domain and the resolver domain enabled in every parked cycle, nothing else; all 13 counters equal to the testbench's count | `make test` (top_res_park) |
 | observer states and entry against double precision, 10,000 random jobs per law with fresh starts, re-seeds and hold jobs | within 2 LSB | largest error of the entry's EMF 0.78 LSB (PI), 0.33 (deadbeat), 0.34 (hysteresis reference); i_hat and i_prev 0.05 LSB, the worse of the two simulators | `make test` (dp_obs_pi, dp_obs_deadbeat, dp_obs_hyst) |
 | sensorless job over the same law's job with a sensor | at most 4 cycles (budget) | PI +28, deadbeat +35, hysteresis reference +29 cycles; +37, +44 and +40 with a re-seed (see known issues) | `make test` (dp_obs_length) |
 | observer slot angle and speed against double precision, 10,000 random observer updates | within 2 LSB | angle 0.020, psi 0.020 LSB of 2^-16 turn, speed 0.310 LSB of 2^-32 turn per cycle | `make test` (rdc_obs_random) |
 | observer entry to the angle unit holding the new angle, alone / arriving with four resolver samples | 48 / 200 cycles (budget), before the next sample event | 37 cycles (update after 33) / 161 cycles (update after 157), at least 1,694 cycles before the next sample event | `make test` (top_sl_budget) |
-| electrical angle error at constant speed on the salient plant under load (Ld 0.3, Lq 0.45 per unit), both directions | 2 degrees at a back EMF of 0.2 per unit and above, 5 at the handover speed, speed within 1% | worst 0.37 degree at 0.2 and 0.13 at 0.45 per unit, 1.02 at the handover speed (0.1 per unit); mean speed within 0.27% | `make test` (top_sl_track) |
+| electrical angle error at constant speed on the salient plant under load (Ld 0.3, Lq 0.45 per unit), both directions | 2 degrees at a back EMF of 0.2 per unit and above, 5 at the handover speed, speed within 1% | PI: worst 0.37 degree at 0.2 and 0.13 at 0.45 per unit, 1.02 at the handover speed (0.1 per unit), mean speed within 0.27%. Hysteresis (variable form, caught under PI), whose current ripple reaches the observer: worst 1.96 degrees at 0.2 and 0.91 at 0.45 per unit, 3.05 at the handover speed; mean speed within 0.16% from 0.2 per unit but 1.56% off at the handover speed in reverse, not met (see known issues). Deadbeat: within 0.14 degree at 0.3 per unit (`top_sl_deadbeat_step`) | `make test` (top_sl_track, top_sl_track_hyst) |
 | the same with R 20% high and Ld, Lq 10% low in the parameter set | within 5 degrees, no loss | worst 2.28 degrees (at the handover speed), 0.79 at 0.2 per unit; no loss | `make test` (top_sl_mismatch) |
 | deadbeat iq step on a sensorless axis at a back EMF of 0.3 per unit, in the plant's frame | within 2% in two samples | 2.50% and 2.70% at the second and third samples, within 1.32% from the fourth (see known issues) | `make test` (top_sl_deadbeat_step) |
 | PI step on a sensorless axis at a back EMF of 0.3 per unit | as with the encoder | within 0.0125 of the reference from the seventh sample, 0.0025 from the 35th | `make test` (top_sl_pi_step) |
@@ -188,33 +191,39 @@ duration, and the line before the tally gives the whole run.
 | run, stop and reverse through FORCED | no trip, one event per mode change | 4 mode changes, 4 events, 2 handovers, no trip | `make test` (top_sl_reverse) |
 | blocked start and observer loss at speed | one position-sensor cause, no missed-deadline cause, restart after a re-arm | one cause each (latched causes 0x00800), 20 gate skips in LOST, FORCED after the re-arm | `make test` (top_sl_blocked, top_sl_loss) |
 | law changes at speed and an OSR and a carrier-period change on a sensorless axis | slot stays valid, no trip | six law changes with the angle within 0.67 degree; after the OSR change 1.37 degrees at worst, after the period change 0.51; no VALID drop, no trip | `make test` (top_sl_law_change, top_sl_osr_period) |
-| four sensorless axes of deadbeat at 200 kHz staggered | 160 cycles, 25% datapath enable | 146 cycles on every axis, 32.40% (see known issues); two sensorless axes, a resolver axis and its lender 146 cycles, 22.26% | `make test` (top_sl_load) |
+| four sensorless axes of deadbeat at 200 kHz staggered | 160 cycles, 25% datapath enable | 141 cycles on every axis, 32.40% (see known issues); two sensorless axes, a resolver axis and its lender 141 cycles, 22.26% | `make test` (top_sl_load) |
 | mode machine against its model over alignment, ramp, handover, return, reverse, loss and time-out | every sample event | 609 sample events, 11 mode changes, no mismatch | `make test` (top_sl_mode_model) |
 | asynchronous sampling on a sensorless PI axis at a back EMF of 0.3 per unit, loop timer at half the sample interval and at the interval | angle within 2 degrees, speed within 1%, one observer step per sample, no trip | half: worst 0.385 degree, mean speed -0.18%, 50 slot updates over 50 sample events, 50 of 100 jobs observing; interval: 0.503 degree, -0.17%, 51 over 51; PI step within 0.0125 from the 8th and 12th sample; no trip, no missed deadline. At 1.5 intervals (not specified) 4.19 degrees with 20 re-seeds, no trip | `make test` (top_sl_async) |
 | the same with a timer event 10 cycles before every second sample event, back EMF 0.45 per unit | angle within 2 degrees | 2.71 degrees (see known issues); no job with unknown sine and cosine | `make test` (top_sl_async_edge) |
 | observer and re-seed flags of asynchronous jobs in the scheduler, timer at 0.5, 1 and 1.5 sample intervals, restarts, synchronous mode | every job as the rule gives | no mismatch against the testbench's model and the checker's assertions | `make test` (sched_obs_async) |
-| clock at the slow corner | 2.5 ns | setup slack +15.9 ps (on the OSR cube of a sigma-delta decimation), layout estimate met with 32 ps to spare; 381,003 cells, 52,521 um2 | `make synth` |
-| layout of the whole block, WC and BC corners at 2.5 ns | no negative slack, every net routed, no router DRC violation | setup slack +164.3 ps (WC) and +627.7 ps (BC), hold slack +31.3 ps (WC) and +7.1 ps (BC); 546,683 nets, none unrouted, 0 DRC violations; 533,532 cells and 4 macros, cell area 64,654 um2, macros 1,404 um2, die 328.2 x 328.2 um, utilization 62.9% | `make pnr` |
+| clock at the slow corner | 2.5 ns | setup slack +7.5 ps (on the resolver unit's vectoring CORDIC), layout estimate met with 29 ps to spare; 379,530 cells, 52,264 um2 | `make synth` |
+| layout of the whole block, WC and BC corners at 2.5 ns | no negative slack, every net routed, no router DRC violation | setup slack +154.7 ps (WC) and +611.0 ps (BC), hold slack +49.2 ps (WC) and +14.0 ps (BC); 548,398 nets, none unrouted, 0 DRC violations; 535,240 cells and 4 macros, cell area 64,391 um2, macros 1,404 um2, die 327.3 x 327.3 um, utilization 63.0% | `make pnr` |
 | synthesized netlist in the closed loop | one top-level test passes | top_pi_step passes with the netlist driving the pins and its outputs equal to the RTL's in every cycle | `make pnr` (pnr-gate-test) |
 | control outputs after a reset from an unknown state | known within the specification's bound (one edge) | gate_o, sd_clk_o, pready_o, pslverr_o, irq_o, res_exc_o and res_exc_en_o known from the first reset edge | `make pnr` (pnr-gate-reset) |
 | equivalence of the synthesized and routed netlists with the RTL | proved | both proved equivalent (macros compared at their pins) | `make pnr` (pnr-equiv-synth, pnr-equiv-route) |
-| line and branch coverage of the RTL over every test on Verilator, and the test plan's cover points | 90%, every point hit | 99.3% of lines and 98.7% of branches with 71 exclusions; all 144 cover points hit | `make coverage-report` |
-| mutants | every one caught or proved equivalent, at most two waived | 94 of 106 caught, 10 proved equivalent by eqy (M31, M36, M42, M54, M57, M60, M70, M95, M102, M105), 2 waived (M03, M69); the sensorless feature's lines in every unit it touched are drawn (M83 to M114, M86 gone with its line) | `make mutants`, `make mutants-equiv` |
-| continuous integration on a clean clone | about half an hour | 46.2 minutes (2,770 s) with an empty home directory on this 8-core machine, with the layout run beside it for most of that time: test list 46 minutes (396 runs passed, the 14 runs of the seven known failures listed), formal 11, lint 7, mutants 7 minutes beside it, coverage report 13 s; 401 passed, 0 failed (see known issues) | `bash .ci/run` |
+| line and branch coverage of the RTL over every test on Verilator, and the test plan's cover points | 90%, every point hit | 99.3% of lines and 98.8% of branches with 71 exclusions; all 145 cover points hit | `make coverage-report` |
+| mutants | every one caught or proved equivalent, at most two waived | 103 of 115 caught, 10 proved equivalent by eqy (M31, M36, M42, M54, M57, M60, M70, M95, M102, M105), 2 waived (M03, M69); the lines added by the sensorless feature (M83 to M114) and by the repairs of the stopped axis clock, the latency and the index check (M115 to M124) are drawn, and M86 and M100 left the table with their lines | `make mutants`, `make mutants-equiv` |
+| continuous integration on a clean clone | about half an hour | 64.4 minutes (3,864 s) with an empty home directory on this 8-core machine, with the layout run beside it for its first 30 minutes: test list 64 minutes (416 runs passed, the 18 runs of the nine known failures listed), formal 16, lint 9, mutants 8 minutes beside it, coverage report 19 s; 421 passed, 0 failed with the known failures listed (see known issues) | `bash .ci/run` |
 
 ## Known issues
 
 Requirement figures missed:
 
-- `bash .ci/run` took 46.2 minutes (2,770 s) on this 8-core machine with a layout run beside it,
-  against about half an hour. The run is bound by processor time. Two rounds of shortening (C++
-  optimization levels and design-only line coverage, then test programs without optimization, the
-  simulator's run-time objects built once, `rdc_track_random` in four shards and mutants that stop
-  at their first failing test) took the mutant step from 23 to 6 minutes, but the test list, about
-  110 top-level tests on both simulators, still takes 46 minutes, and shortening those tests would
-  drop checks or measured figures.
+- `bash .ci/run` took 64.4 minutes (3,864 s) on this 8-core machine with a layout run beside it for
+  its first half hour, against about half an hour. The run is bound by processor time. Two rounds of
+  shortening (C++ optimization levels and design-only line coverage, then test programs without
+  optimization, the simulator's run-time objects built once, `rdc_track_random` in four shards and
+  mutants that stop at their first failing test) took the mutant step from 23 to 6 minutes, but the
+  test list, about 120 top-level tests on both simulators, takes the rest: the top-level testbench
+  alone took 28 minutes to build for Verilator, and shortening the tests would drop checks or
+  measured figures.
+- Under the variable hysteresis law on a sensorless axis the mean tracked speed at the handover speed
+  (back EMF 0.1 per unit) is off by 1.56% in reverse against 1% (`top_sl_track_hyst`); the angle
+  stays within 3.05 degrees against 5 there. The current ripple of the switching reaches the
+  observer: single slot updates are off by up to 28%, so the mean over 80 updates depends on how the
+  switching falls against the samples (0.30% in an earlier run on an intermediate tree).
 - With four sensorless axes of deadbeat at 200 kHz staggered a quarter period the datapath clock is
-  enabled in 32.40% of the cycles, against the 25% target (`top_sl_load`); the latency stays at 146
+  enabled in 32.40% of the cycles, against the 25% target (`top_sl_load`); the latency stays at 141
   cycles. A sensorless job is 28 to 44 cycles longer than the same law's job with a sensor, against a
   budget of 4 (`dp_obs_length`): the observer needs 38 to 46 instructions (47 to 55 with a re-seed),
   and the PI, deadbeat and hysteresis-reference programs leave only 26, 16 and 19 idle issue slots
@@ -244,27 +253,54 @@ Requirement figures missed:
   event, not up to the carrier point, so the corrected sample is 0.015 below the plant current. Two
   designs were built (the measured voltage held over the changeover, then the steady hold voltage
   with the sample correction); this is the better one.
-- The deadbeat law reaches an iq step of 0.15 within 2% at the second sample and stays there (largest
-  1.41% over the next twelve samples), but a step of id and iq together is off by 2.80% and 2.94% at
-  the third and fourth samples, and a step after a change of the carrier period to 1250 by 3.00%.
-  The sinc3 window spans 1.5 carrier periods, so part of the switching ripple reaches the sample,
-  which the share correction (the mean slope change only) does not model.
+- The deadbeat law misses the 2% step figure at most rotor angles. On a matched plant without dead
+  time at standstill, `top_deadbeat_step_angle` steps iq by 0.1, 0.15, 0.189 and 0.2 per unit of
+  either sign, and id and iq together to 0.1/-0.05, at 20 rotor angles from 0 to 0.9375 electrical
+  turn. The worst iq step reaches 4.09% of the step (-0.189 from zero at 0.3125 turn, fourth
+  sample), and the worst id and iq step 3.83%. 119 of 180 iq steps and 21 of 40 id and iq steps
+  exceed 2%, always at the third or fourth sample, while every step is within 1.14% at the second
+  sample and within 1.19% from the fifth. `top_deadbeat_step` (one angle) keeps an iq step of 0.15 within 1.23%
+  but reads 2.83% and 2.78% at the third and fourth samples for its id and iq step, and after a
+  change of the carrier period to 1250 a step of 0.2 is off by 2.98% (`top_deadbeat_osr_period`).
+  The sinc3 window spans 1.5 carrier periods, so part of the switching ripple reaches the sample.
+  That part changes with the duties and so with the rotor angle, and the share correction models
+  only the mean slope change.
 
 Tests that fail (they run in every `make test`, and `dv/known_failures.txt` waives only the named
 check of each):
 
-- `top_hyst_to_deadbeat`, `top_deadbeat_step` and `top_deadbeat_osr_period`, on both simulators, as
-  above.
-- `dp_obs_length`, `top_sl_load`, `top_sl_deadbeat_step` and `top_sl_async_edge`, on both
-  simulators, as above.
+- `top_hyst_to_deadbeat`, `top_deadbeat_step`, `top_deadbeat_step_angle` and
+  `top_deadbeat_osr_period`, on both simulators, as above.
+- `dp_obs_length`, `top_sl_load`, `top_sl_deadbeat_step`, `top_sl_async_edge` and
+  `top_sl_track_hyst`, on both simulators, as above.
 
 Weaknesses found and left:
 
-- The first full run of `bash .ci/run` on the final RTL passed every test, proof, lint, elaboration
-  and mutant, but its coverage report stopped on two exclusion entries of the host whose lines had
-  moved while their anchors were not unique. The entries were corrected, and the run repeated on the
-  corrected commit passed every step (the results table gives its figures). This README changed
-  after that run.
+- A job's voltage reference and observer entry are withheld when its axis is disabled in a cycle
+  from the issue to the cycle before the output, which keeps both outputs free of a path from the
+  configuration. An entry whose axis is disabled only in the cycle of `obs.valid` itself still
+  reaches the resolver unit. A job in flight across a trip and re-arm, or across a loss of the angle,
+  still gives compares after the cause, which the specification's Gate enable rule counts as written
+  after it.
+- The modulator drops its results in flight on the edge that the power manager gives the axis clock
+  after a disable or park. No assertion of the power manager states that this edge always comes.
+- After a park under hysteresis the first gate activity comes in the cycle after the load point of
+  the first new compares; the top-level test checks only that it comes after the load point.
+- The preparation bounds near cancellation (specification, Control datapath, Preparation program)
+  for words 8 and 9 follow from the program's form and were not measured; `dp_prepare` checks the
+  tighter bounds that hold away from cancellation, at its random sets.
+- Under the variable hysteresis law the observer's angle meets its target with little margin (1.96
+  degrees at a back EMF of 0.2 per unit against 2), and the worst case depends on how the switching
+  falls against the samples: with 40 PI samples before the change of law instead of 10 the same
+  point read 1.58 degrees. The limited form was not measured on a sensorless axis. In a probe on the sensorless tests'
+  sampling (one sample per 2,000 cycles) it tracked at 0.2 and 0.45 per unit but lost the observer
+  at the handover speed; a fair measurement needs the quarter-period sampling of
+  `top_hyst_track_lim`.
+- `dv/test_times.txt` has no entries for the tests added with these repairs, so a run of only those
+  tests builds the top-level testbench for Verilator without optimization (`top_sl_track_hyst` then
+  took 43 minutes); a full run builds it optimized.
+- The scheduler's proofs have a limit of 4,800 seconds each and took up to 2,948 seconds at a load of
+  about 35, while the formal step of `bash .ci/run` as a whole stops after 3,600 seconds.
 
 - The observer's catch of a spinning rotor needs a VALID_COUNT of the slot that covers the
   convergence after a fresh start: with 8 updates a slot started on a rotor at -400 Hz electrical
@@ -296,10 +332,10 @@ Weaknesses found and left:
 - The tracking of a resolver can wait behind observer entries, because the queue serves in arrival
   order: every update still comes within 218 cycles under the host's lending rules (six sources at
   most), but no longer within the 196 cycles that hold while no observer entry waits.
-- The deadbeat iq step depends on the rotor angle: in a probe at electrical angle 0.84 turn the
-  resolver axis reached 3.03% at the third sample and an encoder axis at the same angle 2.46%, against
-  1.26% and 1.16% at the tests' angles. It is the switching ripple of the known issue above, not the
-  resolver, whose frame error at the jobs was 0.009 electrical degree.
+- The deadbeat iq step on a resolver axis depends on the rotor angle as on an encoder axis: in a
+  probe at electrical angle 0.84 turn it reached 3.03% at the third sample. It is the switching
+  ripple of the known issue above, not the resolver, whose frame error at the jobs was 0.009
+  electrical degree.
 - At most two axes lend, so at most four resolvers exist, and each is tied to the pair of its lender.
 - Mutant M69 of the bank's lending is waived: only a change of the lending while the axis keeps
   running tells it apart, which the host refuses, but the bank's own ports allow it.
@@ -349,18 +385,10 @@ Weaknesses found and left:
   pins. The mutant proofs hold from reset, not from any power-up state. M03 (a loop start beyond the
   array) is waived.
 - Synthesis margins move by tens of picoseconds from one run to the next as the tool trades slack for
-  area. One run on a loaded machine missed the clock by 62.8 ps on the encoder index check, whose
-  fold was then rebuilt on prefix adders, and with the resolver interface one run missed by 34.0 ps
-  on the modulator's scaling product, which was then split into nibble products. The first layout of
-  the larger block missed hold at the fast corner by 17.2 ps after a repair to zero margin; hold is
-  now repaired with a 30 ps margin, and the fast corner's hold slack is small again (+3.9 ps).
-  With the sensorless feature a change in other units moved the modulator's path from the carrier
-  count through the compare take to the pulse-run count from +51.5 to -33.2 ps; its carrier tests
-  are now registered one cycle ahead (+250 ps and more on that path). A run on an intermediate tree
-  then missed by 4.8 ps on the OSR cube of a sigma-delta decimation, and two changes tried there (the
-  cube in three stages, then also the resolver's stamp difference on a prefix adder) each cleared
-  their own path and left a worse one elsewhere (-10.9 and -54.0 ps), so they were not kept. The
-  final RTL meets with 15.9 ps on that same cube.
+  area, so a change in one unit can move the worst path into another. This RTL meets the clock with
+  7.5 ps on the resolver unit's vectoring CORDIC, the thinnest margin of the recent runs. Hold is
+  repaired with a 30 ps margin, because routing took up to 17 ps of hold slack from the fast corner
+  of a layout repaired to zero margin.
 - The two simulators draw different streams from `$urandom` for the same seed, so the tests that
   use it print different figures on each (the outcomes agree).
 - The scheduler's formal proofs took up to 1,922 seconds each on a machine at a load of 95 to 100,
