@@ -1225,7 +1225,8 @@ edge. The live electrical angle is::
    theta = floor(A / 2^8) + OFFSET   (mod 2^32)
 
 with A = E40 + D after a forward count and A = E40 + EINC40 - D after a reverse count (mod 2^40).
-STATUS word THETA follows the position three cycles later, so a change on the
+theta takes a new OFFSET one cycle after the write takes effect, that is from the second cycle after
+the write's setup cycle. STATUS word THETA follows the position three cycles later, so a change on the
 pins reaches theta at the (GLITCH + 7)th rising edge, counting the edge that first samples it as the
 first. L = GLITCH + 7 is this latency in cycles.
 
