@@ -3584,10 +3584,12 @@ the cycles from one sample event up to the cycle before the next. The axis clock
 advance, and the counts restart at 0 in every cycle of the axis clock with ``cfg.axis_enable[AXIS]``
 low or ``pm.parked`` high, so a count that spans a stop of the axis clock holds only cycles after it.
 
-Each phase also counts the cycles in which its switching state is high over every interval between
-two consecutive carrier points of the sample mode, from a carrier point's cycle up to the cycle before
-the next, in every law and in synchronous and asynchronous mode. The counts of the interval ending at
-a carrier point are kept with that point's event while its delay runs. At the end of each
+Each phase also counts the cycles in which its switching state is high and its start bit
+(PWM_CARRIER [20:18]) is set, over every interval between two consecutive carrier points of the
+sample mode, from a carrier point's cycle up to the cycle before the next, in every law and in
+synchronous and asynchronous mode. A phase that has not started has both gates off, so it counts
+nothing while the running flag is low or before its first whole pulse. The counts of the interval
+ending at a carrier point are kept with that point's event while its delay runs. At the end of each
 ``sample_event`` cycle they go to ``sw.ontime_obs[AXIS][k]``, which changes in the following cycle and
 holds until the next event. A carrier point that finds no free delay, or whose event is not given,
 gives no new counts. Counts saturate at 65535, and a reset clears them. In every cycle of the axis
@@ -5306,10 +5308,12 @@ Modulator
 ---------
 
 Besides the on-time counts between sample events, which the hysteresis-reference program reads,
-each phase counts the cycles in which its switching state is high over every interval between two
-consecutive carrier points of the sample mode, from a carrier point's cycle up to the cycle before the
-next. These carrier points are the window centres of the samples, in synchronous and in
-asynchronous mode.
+each phase counts the cycles in which its switching state is high and the phase is started, over
+every interval between two consecutive carrier points of the sample mode, from a carrier point's
+cycle up to the cycle before the next. These carrier points are the window centres of the samples,
+in synchronous and in asynchronous mode. The counts hold only voltage that reached the gates. After
+a park exit, a trip release, a re-arm or an enable, the intervals before the first whole pulses
+count zero, although the compares in use from before the outage still drive the switching states.
 ``sw.ontime_obs[n][k]`` changes at the end of each ``sample_event`` cycle to the counts of the interval
 that ends at that event's carrier point, and then holds until the next sample event, so the counts
 stay right for any event delay. A carrier point that gives no event gives no new counts. Counts

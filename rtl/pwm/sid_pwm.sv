@@ -616,12 +616,18 @@ module sid_pwm
   );
 
   // on-times between the carrier points of the sample mode, for the observer
+  // A phase counts only while its start bit is set, because both of its gates are off before its
+  // first whole pulse.
+  logic [NUM_LEGS-1:0] applied_state;
+
+  assign applied_state = switch_state & started;
+
   sid_pwm_obs #(
       .SLOTS(SLOTS)
   ) u_obs (
       .clk_i(clk_axis_i),
       .rst_ni(rst_ni),
-      .state_i(switch_state),
+      .state_i(applied_state),
       .point_i(point_next),
       .store_i(point_next && event_delay != '0 && slot_free),
       .store_slot_i(free_index),

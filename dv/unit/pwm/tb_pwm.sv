@@ -587,6 +587,8 @@ module tb_pwm;
         bit intended;
         int dead_high_next;
         int dead_low_next;
+        bit started_now;
+        started_now = m_started[n][k];
         same = high_state(m_count[n], m_rising[n], m_period[n], m_use[n][k]) ==
             high_state(m_count[n], m_rising[n], m_period[n], m_target[n][k]);
         flip = vertex && m_held[n][k] && extreme(m_use[n][k], m_period[n]) &&
@@ -673,7 +675,8 @@ module tb_pwm;
         if (stop) m_acc[n][k] = 0;
 
         // observer counts close in the cycle before each carrier point
-        closed[k] = (state && m_obs_acc[n][k] != 65535) ? m_obs_acc[n][k] + 1 : m_obs_acc[n][k];
+        closed[k] = (state && started_now && m_obs_acc[n][k] != 65535) ? m_obs_acc[n][k] + 1 :
+            m_obs_acc[n][k];
         m_obs_acc[n][k] = (point || stop) ? 0 : closed[k];
       end
 
@@ -1058,7 +1061,8 @@ module tb_pwm;
         for (int k = 0; k < 3; k++) obs_acc[n][k] = 0;
       end
       for (int k = 0; k < 3; k++) begin
-        obs_acc[n][k] += int'(high_state(count, rising, period, use_now[k]));
+        obs_acc[n][k] += int'(high_state(count, rising, period, use_now[k]) &&
+                              cfg.pwm_status[n][0][18+k]);
       end
     end
   end
