@@ -63,7 +63,7 @@ mutants:
 	python3 dv/mutants/run.py --build $(BUILD)/mutants --jobs $(JOBS) $(if $(UNITS),--units $(UNITS))
 
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_RUNS := sched-safety sched-pick sched-progress cordic-queue prot-gates pm-enables cap-safety hyst-limits rdc-service
+FORMAL_RUNS := sched-safety sched-pick sched-progress cordic-queue prot-gates pm-enables cap-safety hyst-limits rdc-service angle-park
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_RUNS))
 
 .PHONY: formal $(FORMAL_TARGETS)

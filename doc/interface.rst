@@ -1130,7 +1130,8 @@ Ports
      - ``sample_event`` and ``job_event`` per axis
    * - ``angle``
      - ``sid_angle_if.angle``
-     - requests to the CORDIC and their clock wake ``req_wake``; ``omega`` and ``valid`` per axis
+     - requests to the CORDIC, their clock wake ``req_wake`` and ``busy``; ``omega`` and ``valid``
+       per axis
    * - ``fault``
      - ``sid_fault_if.angle``
      - ``encoder`` trip cause per axis, a level
@@ -1313,6 +1314,15 @@ rising edges after the edge that samples the event:
 
 A job event that arrives while the previous request of the same pair has not been presented
 replaces it, so an axis never has more than one request of each pair waiting.
+
+``busy`` is high in every cycle in which the unit has work that ends in a CORDIC request: a job event
+in that cycle outside park, an output angle waiting for the multiplier or in it, or a request waiting
+or presented. A vertex alone ends in no request and does not count, so a vertex formed before park
+may be written in its first cycles. While ``parked`` is high, sample and job events start no angle
+and no request, and OUT and the angles taken at the events keep their values. The tags of job events
+in park still count, as the scheduler's do. The power manager enters park only in a cycle in which
+``busy`` is low (see Power manager, Park), so the unit presents no request and raises no
+``req_wake`` in park.
 
 Every job event of an axis takes an event tag, the number of job events of the axis since reset
 modulo 4, so the first event after reset has tag 0. Both requests made for an event carry its tag on
@@ -4050,7 +4060,8 @@ Ports
      - enables, ``isolate_dp``, ``parked`` and ``park_stop`` to the units; activity from them
    * - ``angle``
      - ``sid_angle_if.pm``
-     - ``req_valid``, a pending CORDIC request, and ``req_wake``, a request to be presented
+     - ``req_valid``, a pending CORDIC request, ``req_wake``, a request to be presented, and
+       ``busy``, CORDIC work in hand
    * - ``clk_dp_o``
      - out
      - datapath clock
@@ -4093,7 +4104,8 @@ own idle state.
      - the ``en_axis[n]`` condition, or ``cfg.lend[n]`` and any bit of ``cfg.ch_enable[n]`` in every
        park state
    * - ``en_res``
-     - any bit of ``cfg.res_on``, or ``res_busy``, in every park state
+     - any bit of ``cfg.res_on``, or ``res_busy``, in every park state; or, while ``parked`` is low,
+       an axis with both ``cfg.sensorless[n]`` and ``cfg.axis_enable[n]`` set
    * - ``en_cap``
      - ``cap_busy`` and not ``parked``
 
@@ -4135,7 +4147,8 @@ Park is entered while ``cfg.park_request`` (GLB_CTRL.PARK) is set and left when 
      - 0
      - on when enabled
      - RUN when ``park_request`` is cleared; PARKED when the state has lasted at least two cycles and in
-       that cycle ``dp_request``, ``dp_busy``, ``angle.req_valid`` and ``cordic_busy`` are all low
+       that cycle ``dp_request``, ``dp_busy``, ``angle.req_valid``, ``angle.busy``, ``cordic_busy``
+       and ``res_work`` are all low
    * - PARKED
      - 1
      - 1
@@ -4153,8 +4166,13 @@ The axis enables fall one cycle after ``parked`` rises, so protection has alread
 when the modulators stop. On exit the axis enables rise one cycle after WAKE is entered and ``parked``
 falls one cycle later, so every axis domain sees ``parked`` fall on a clock edge.
 
-The datapath is not clocked while parked because the scheduler raises no ``dp_request``. The CORDIC
-enable follows its own condition in every state, and the CORDIC has no request while parked. The
+The entry waits until the datapath, the angle unit and the CORDIC are idle and the resolver unit has
+no observer work, nor, while no resolver is on, any resolver work, so none of that work raises an
+enable in park. The capture enable is cut by ``parked`` itself. An event that the modulator raised in the cycle before the entry
+arrives in the first cycle of PARKED, and the scheduler and the angle unit start nothing for it. The
+datapath is not clocked while parked because the scheduler raises no ``dp_request``. The CORDIC
+enable follows its own condition in every state, and it is low in every cycle of PARKED, because
+the angle unit and the CORDIC had no work at the entry and the angle unit takes none in park. The
 capture enable is held low while ``parked`` is high, in PARKED and WAKE: no record arrives then, and the
 capture buffer refuses window reads while parked, so only the encoder and register domains run in
 park.
@@ -4248,7 +4266,10 @@ that ``en_dp`` is high in the cycle after ``dp_request`` or ``dp_busy``, that ``
 the cycle after ``angle.req_valid``, ``angle.req_wake`` or ``cordic_busy``, that ``isolate_dp`` is the
 inverse of ``en_dp`` in every cycle that neither is nor follows a reset cycle, that the axis enables and
 ``en_dp`` are low from the second cycle of PARKED on (unless a reset was asserted in the previous
-cycle), that ``en_cap`` is low from the second cycle of ``parked`` on (with the same exception), that
+cycle), that ``en_cordic`` is low in every cycle of PARKED with the same exception, that ``en_res`` is
+low from the second cycle of PARKED on while no resolver has been on since the second cycle before
+the first cycle of PARKED (with the same exception), that PARKED is entered only after a cycle in which
+``angle.busy`` and ``res_work`` are low, that ``en_cap`` is low from the second cycle of ``parked`` on (with the same exception), that
 ``parked`` implies ``park_stop``, and that
 ``evt_parked`` pulses only on the entry to PARKED. It also states that ``en_res`` is high in the cycle
 after a cycle with an enabled sensorless axis outside park, and low in a cycle without a reset when
@@ -4528,12 +4549,13 @@ Ports
    * - ``cfg``
      - ``sid_cfg_if.rdc``
      - resolvers on, excitation set (shadow and active), amplitude, commit pending, per-resolver
-       words; drives ``res_apply``, the resolver status words, ``res_state``, ``evt_res_fault`` and
+       words, and the axes' ``sensorless`` and ``axis_enable``; drives ``res_apply``, the resolver status words, ``res_state``, ``evt_res_fault`` and
        ``evt_res_valid``. The host takes ``res_apply`` only while the commit is pending and ``rst_ni``
        is high
    * - ``pm``
      - ``sid_pm_if.rdc``
-     - ``en_res``; drives ``res_busy``
+     - ``en_res``, ``parked`` and, for the bound checker only, ``park_stop``; drives ``res_busy`` and
+       ``res_work``
    * - ``res``
      - ``sid_res_if.rdc``
      - modulator tick, divider, demodulation samples, rail and channel faults in; marks, tracking
@@ -4952,11 +4974,22 @@ holds ``sid_rdc``.
      - any resolver on, or ``res_busy``, in every park state; or, while ``parked`` is low, an axis with
        both ``cfg.sensorless[n]`` and ``cfg.axis_enable[n]`` set
 
-``res_busy`` is high while an observer slot whose ``obs_run`` is low still shows VALID, so that a park
-or a disable clears every slot although the resolver domain is then gated. It is also high while
-``sid_rdc`` holds a queued sample or an update in progress, and, while no
-resolver is on, until a VALID cleared by the turn-off and its ``evt_res_valid`` pulse have been clocked,
-that is in the cycle in which the last resolver turns off and in the next one. Resolver tracking
+``res_busy`` is high while ``sid_rdc`` holds a queued entry, a job in progress or its update cycle,
+and, while no resolver is on, until a VALID cleared by the turn-off and its ``evt_res_valid`` pulse
+have been clocked, that is in the cycle in which the last resolver turns off and in the next one. A
+job whose source turns off runs to its end without an update. Observer slots add nothing to
+``res_busy``. A slot stops in the first cycle in which its axis is not sensorless, enabled and
+unparked. ``en_res`` is still high in that cycle from the cycle before, and the slot's VALID clears
+at the clock edge that ends it.
+
+``res_work`` is high while ``sid_rdc`` has work that the park entry waits for: an entry on ``obs``
+in that cycle, or an observer entry queued, in a job (also one dropped because its slot stopped) or
+in its update cycle. While no resolver is on, any queued sample, job in progress or update cycle
+counts too, a job dropped by a turn-off included. Resolver work does not count while a resolver is
+on, because the resolver domain runs in park anyway. The power manager enters park only in a cycle
+in which ``res_work`` is low. The observer slots then stop in the first cycle of PARKED, so with no
+resolver on since the second cycle before the first cycle of PARKED the resolver domain is enabled in
+no cycle of PARKED after the first. Resolver tracking
 is position tracking, so in park the resolver domain and the filter domains of lending axes stay
 enabled beside the encoder and register domains, and nothing else. Every enable is high during either
 reset. The counters PM_COUNT[3..6] count the filter domains, PM_COUNT[8..11] the modulator domains and
@@ -5153,7 +5186,9 @@ unless its source turns off, that an observer entry that finds one of its slot w
 and a resolver sample never does, that the entries of a source are served in their order, that each
 is served within 280 cycles of its arrival (DEPTH x (L + 1) + L + 2 with DEPTH 8 and L = 30), that
 an update goes to a source that is on, that the queue never overflows, that pending work holds
-``res_busy``, and that the excitation pins are 0 while no resolver is on. It also states that the
+``res_busy``, that ``res_work`` is exactly the work described under Power, that a stopped observer
+slot shows no VALID after its next clocked edge, and that the excitation pins are 0 while no resolver
+is on. It also states that the
 source of the queue head while the queue holds an entry, the source of a running job, the source of
 a serve pulse and the source of the stale check are below 12. The bound checker
 ``sid_host_checker`` states that no lending axis is enabled, that at most two axes lend, that every
@@ -5224,7 +5259,8 @@ The units exchange these signals for the feature, in addition to those of the ea
      - VALID of observer slot s
    * - ``res.obs_run[s]``
      - angle unit, ``sid_rdc``
-     - the slot runs; while it is low the slot is held restarted
+     - the angle unit runs the slot; the slot runs while this bit, ``cfg.sensorless[s]`` and
+       ``cfg.axis_enable[s]`` are high and ``parked`` is low, and is held restarted otherwise
    * - ``angle.omega_obs[n]``
      - angle unit, scheduler
      - w_obs, the tracked speed of the observer slot of a sensorless axis, 0 for any other axis
@@ -5428,7 +5464,10 @@ Observer slots
 ``sid_rdc`` tracks the back EMF of each sensorless axis as it tracks a resolver. The datapath sends
 an entry on ``obs`` for every control job with ``job.observe``, so one per sample, and observer slot
 s serves axis s.
-An entry of slot s is taken while ``res.obs_run[s]`` is high and dropped while it is low. Every entry
+Slot s runs while ``res.obs_run[s]``, ``cfg.sensorless[s]`` and ``cfg.axis_enable[s]`` are high and
+``parked`` is low, so it stops in the cycle in which its axis is disabled, leaves SENSORLESS or is
+parked, one cycle before the angle unit lowers ``obs_run``. An entry of slot s is taken while the
+slot runs and dropped otherwise. Every entry
 is an update: it has no peak sign, no settled flag and no rail. Its sample is
 
   C = floor(e_alpha / 2^7), S = floor(e_beta / 2^7),
@@ -5453,9 +5492,10 @@ next update initializes the loop) and shows its bits in word 13 [15:8] of that u
 fault level, no ``evt_res_fault`` pulse and no RES_FAULT bit. ``res.obs_valid[s]`` is the slot's
 VALID, set by the run of good updates as for a resolver; no ``evt_res_valid`` pulse belongs to it.
 
-While ``res.obs_run[s]`` is low the slot is held restarted: VALID is cleared from the next cycle, its
+While slot s does not run it is held restarted: VALID is cleared from the next cycle, its
 queued entry and its job in progress are dropped, an update due in that cycle is not given, UPDATES
-is cleared, and the next entry initializes the loop. A single low cycle restarts the slot.
+is cleared, and the next entry initializes the loop. A single cycle in which it does not run
+restarts the slot.
 
 The words of a slot are described under Registers. A core reset restarts every slot (VALID 0, no
 update) and drops the slots' waiting entries.
@@ -5766,7 +5806,7 @@ the fields of the resolver block (RES_DC is unused), reset 0 by the host; word 7
      - fields
    * - 13
      - OBS_FLAGS
-     - [0] ON (``res.obs_run[s]``), [1] VALID, [2] SETTLED (1 after the first update), [3]
+     - [0] ON (the slot runs), [1] VALID, [2] SETTLED (1 after the first update), [3]
        ACQUIRING, [4] FAULT (reads 0), [15:8] the fault bits of the last update (bits 2, 3 and 7
        read 0), [31:16] UPDATES since the last restart, saturating
    * - 14
@@ -5778,8 +5818,8 @@ the fields of the resolver block (RES_DC is unused), reset 0 by the host; word 7
      - reads zero
 
 Words 8 to 14 show an update from the cycle after its ``res.update_valid`` and read zero after a
-core reset until the first update, except the live bits ON, VALID and ACQUIRING. A restart by
-``obs_run`` keeps words 8 to 12 and 14. Offsets 0xB00 to 0xFFF are unmapped.
+core reset until the first update, except the live bits ON, VALID and ACQUIRING. A restart of a slot
+that stops keeps words 8 to 12 and 14. Offsets 0xB00 to 0xFFF are unmapped.
 
 PRM words 28 (OBS_G1) and 29 (OBS_G2) are coefficient words (mask 0x3F03FFFF) in both parameter
 sets, so the gains are applied atomically with R, Ld and Lq. COEF words 16 (OBS_SALIENCY) and 17
@@ -5809,7 +5849,8 @@ Requests that meet
      - the new entry takes the waiting entry's place, sample and stamp; the waiting entry is not served
    * - an observer entry and the start of the job of the waiting entry of its slot
      - the waiting entry is served; the new entry joins the queue behind the others
-   * - ``obs_run`` low and an entry of its slot, queued, in progress or in its update cycle
+   * - slot s stops (``obs_run``, SENSORLESS or ENABLE of axis s low, or ``parked`` high) while an entry
+       of it is queued, in progress or in its update cycle
      - the entry is dropped and no update is given
    * - a re-arm and a sample event of a sensorless axis in one cycle
      - the re-arm wins: the axis enters FORCED with alignment

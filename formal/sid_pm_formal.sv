@@ -12,6 +12,8 @@ module sid_pm_formal
     input logic cap_busy,
     input logic req_valid,
     input logic req_wake,
+    input logic angle_busy,
+    input logic res_work,
     input logic [NUM_AXES-1:0] lend,
     input logic [NUM_AXES*CH_PER_AXIS-1:0] ch_enable,
     input logic [NUM_RES-1:0] res_on,
@@ -40,6 +42,8 @@ module sid_pm_formal
     pm.cap_busy = cap_busy;
     angle.req_valid = req_valid;
     angle.req_wake = req_wake;
+    angle.busy = angle_busy;
+    pm.res_work = res_work;
     cfg.lend = lend;
     cfg.res_on = res_on;
     pm.res_busy = res_busy;
@@ -74,9 +78,19 @@ module sid_pm_formal
   logic res_want_q;
   logic observer_want_q;
   logic [NUM_AXES-1:0] lend_q;
+  logic parked_state;
+  logic parked_state_q;
+  logic work_q;
+  logic cordic_queue_q;
+
+  // state field of GLB_STATUS
+  assign parked_state = cfg.glb_status[3:2] == 2'd2;
 
   always_ff @(posedge clk_i) begin
     initialized <= 1'b1;
+    parked_state_q <= parked_state;
+    work_q <= angle_busy || res_work;
+    cordic_queue_q <= req_valid || cordic_busy;
     core_run_q <= rst_ni && presetn_i;
     dp_want_q <= dp_request || dp_busy;
     cordic_want_q <= req_valid || req_wake || cordic_busy;
@@ -85,6 +99,18 @@ module sid_pm_formal
     observer_want_q <= ((sensorless & axis_enable) != '0) && !pm.parked;
     lend_q <= lend_active;
   end
+
+  always_comb begin
+    if (!initialized) begin
+      assume (!rst_ni);
+    end
+  end
+
+  // The angle unit raises a request or a wake only with work in hand, and none in park. The CORDIC
+  // is busy only after a request or while it was busy.
+  assume property (@(posedge clk_i) !(req_valid || req_wake) || angle_busy);
+  assume property (@(posedge clk_i) !pm.parked || !(req_valid || req_wake));
+  assume property (@(posedge clk_i) !initialized || !cordic_busy || cordic_queue_q);
 
   // every enable high while either reset is asserted
   assert property (@(posedge clk_i) (rst_ni && presetn_i) || pm.en_dp);
@@ -116,5 +142,11 @@ module sid_pm_formal
       !initialized || !core_run_q || !(rst_ni && presetn_i) || res_want_q || observer_want_q ||
       !pm.en_res);
   assert property (@(posedge clk_i) !initialized || ((lend_q & ~pm.en_filter) == '0));
+
+  // park entry follows a cycle without angle or observer work, and the cordic stays stopped
+  assert property (@(posedge clk_i) !initialized || !parked_state || parked_state_q || !work_q);
+  assert property (@(posedge clk_i) !initialized || !parked_state || !cordic_busy);
+  assert property (@(posedge clk_i)
+      !initialized || !core_run_q || !(rst_ni && presetn_i) || !parked_state || !pm.en_cordic);
 
 endmodule

@@ -40,6 +40,7 @@ module sid_rdc_formal (
   logic serve_update;
   logic [SRC_W-1:0] serve_src;
   logic busy;
+  logic direct_busy;
 
   sid_rdc_service #(
       .NUM_MARKED(NUM_MARKED),
@@ -71,7 +72,8 @@ module sid_rdc_formal (
       .serve_valid_o(serve_valid),
       .serve_update_o(serve_update),
       .serve_src_o(serve_src),
-      .busy_o(busy)
+      .busy_o(busy),
+      .direct_busy_o(direct_busy)
   );
 
   // reset in the first cycle, free afterwards
@@ -383,5 +385,17 @@ module sid_rdc_formal (
   assert property (@(posedge clk_i) !checking || (u_service.count_q <= COUNT_W'(DEPTH)));
   assert property (@(posedge clk_i) !checking || !job_busy || (job_step <= STEP_W'(LAST_STEP)));
   assert property (@(posedge clk_i) !checking || ((u_service.count_q == '0) && !job_busy) || busy);
+
+  // direct work in hand: a waiting or started entry, or a job of a direct source even if dropped
+  logic direct_work;
+
+  always_comb begin
+    direct_work = job_busy && (job_src >= SRC_W'(NUM_MARKED));
+    for (int o = 0; o < NUM_DIRECT; o++) begin
+      direct_work = direct_work || waiting_q[NUM_MARKED+o] || (jobs_q[NUM_MARKED+o] != '0);
+    end
+  end
+
+  assert property (@(posedge clk_i) !checking || (direct_busy == direct_work));
 
 endmodule

@@ -369,13 +369,15 @@ module sid_angle
       .delay_i(event_delay),
       .advance_i(advance),
       .latency_i(latency),
+      .parked_i(pm.parked),
       .req_valid_o(angle.req_valid),
       .req_wake_o(angle.req_wake),
       .req_ready_i(angle.req_ready),
       .req_axis_o(angle.req_axis),
       .req_pair_o(angle.req_pair),
       .req_tag_o(angle.req_tag),
-      .req_angle_o(angle.req_angle)
+      .req_angle_o(angle.req_angle),
+      .busy_o(angle.busy)
   );
 
 endmodule

@@ -2,6 +2,7 @@ bind sid_angle sid_angle_checker u_sid_angle_checker (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .req_valid(angle.req_valid),
+    .req_wake(angle.req_wake),
     .req_ready(angle.req_ready),
     .req_axis(angle.req_axis),
     .req_pair(angle.req_pair),
@@ -12,7 +13,9 @@ bind sid_angle sid_angle_checker u_sid_angle_checker (
     .div_done(div_done),
     .sample_event(events.sample_event),
     .job_event(events.job_event),
-    .encoder_fault(encoder_fault)
+    .encoder_fault(encoder_fault),
+    .busy(angle.busy),
+    .parked(pm.parked)
 );
 
 bind sid_angle_axis sid_angle_axis_checker #(

@@ -4,6 +4,7 @@ module sid_angle_checker
     input logic clk_i,
     input logic rst_ni,
     input logic req_valid,
+    input logic req_wake,
     input logic req_ready,
     input logic [AXIS_W-1:0] req_axis,
     input sid_pair_e req_pair,
@@ -14,7 +15,9 @@ module sid_angle_checker
     input logic div_done,
     input logic [NUM_AXES-1:0] sample_event,
     input logic [NUM_AXES-1:0] job_event,
-    input logic [NUM_AXES-1:0] encoder_fault
+    input logic [NUM_AXES-1:0] encoder_fault,
+    input logic busy,
+    input logic parked
 );
 
   // request handshake
@@ -37,6 +40,30 @@ module sid_angle_checker
 
   assert property (@(posedge clk_i) $past(!rst_ni) && rst_ni |-> !req_valid)
   else $error("request in the first cycle after reset");
+
+  // cordic work and park
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid || req_wake |-> busy)
+  else $error("request or wake without busy");
+
+  // parked since a cycle with busy low
+  logic parked_idle_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      parked_idle_q <= 1'b0;
+    end else begin
+      parked_idle_q <= parked && (parked_idle_q || !busy);
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) parked && parked_idle_q |->
+      !req_valid && !req_wake && !busy)
+  else $error("cordic work started in park");
+
+  // an event in the first cycle of park
+  cover_prk_entry_event :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      parked && !$past(parked) && ((sample_event | job_event) != '0));
 
   // one division at a time
   assert property (@(posedge clk_i) disable iff (!rst_ni) div_start |-> !div_busy)

@@ -14,6 +14,7 @@ module sid_angle_request
     input logic [CYCLES_W-1:0] delay_i[NUM_AXES],
     input logic [CYCLES_W-1:0] advance_i[NUM_AXES],
     input logic [LATENCY_W-1:0] latency_i[NUM_AXES],
+    input logic parked_i,
 
     output logic req_valid_o,
     output logic req_wake_o,
@@ -21,7 +22,8 @@ module sid_angle_request
     output logic [AXIS_W-1:0] req_axis_o,
     output sid_pair_e req_pair_o,
     output logic [EVENT_TAG_W-1:0] req_tag_o,
-    output sid_angle_t req_angle_o
+    output sid_angle_t req_angle_o,
+    output logic busy_o
 );
 
   localparam int SUM_W = ANGLE_W + 8;
@@ -34,8 +36,17 @@ module sid_angle_request
     KIND_OUT = 1'b1
   } kind_e;
 
+  // events in park start no work
+  logic [NUM_AXES-1:0] sample_start;
+  logic [NUM_AXES-1:0] job_start;
+
+  assign sample_start = sample_event_i & ~{NUM_AXES{parked_i}};
+  assign job_start = job_event_i & ~{NUM_AXES{parked_i}};
+
   // Event tags. Each job event of an axis takes the next tag, modulo 4, and both requests of the
-  // event carry it. The scheduler counts the same events, so it can tell a stale pair.
+  // event carry it. The scheduler counts the same events, so it can tell a stale pair. A job event
+  // in park still takes its tag but starts no requests, so event_tag_q keeps the tag of the last
+  // event that did.
   logic [EVENT_TAG_W-1:0] tag_count_q[NUM_AXES];
   logic [EVENT_TAG_W-1:0] event_tag_q[NUM_AXES];
 
@@ -49,6 +60,8 @@ module sid_angle_request
       for (int n = 0; n < NUM_AXES; n++) begin
         if (job_event_i[n]) begin
           tag_count_q[n] <= tag_count_q[n] + 1'b1;
+        end
+        if (job_start[n]) begin
           event_tag_q[n] <= tag_count_q[n];
         end
       end
@@ -73,8 +86,8 @@ module sid_angle_request
   logic [NUM_AXES-1:0] vertex_want;
   logic [NUM_AXES-1:0] out_want;
 
-  assign vertex_want = vertex_need_q | sample_event_i;
-  assign out_want = out_need_q | job_event_i;
+  assign vertex_want = vertex_need_q | sample_start;
+  assign out_want = out_need_q | job_start;
 
   always_comb begin
     issue = 1'b0;
@@ -94,7 +107,7 @@ module sid_angle_request
         issue_kind = KIND_VERTEX;
       end
     end
-    issue_live = (issue_kind == KIND_VERTEX) ? sample_event_i[issue_axis] : job_event_i[issue_axis];
+    issue_live = (issue_kind == KIND_VERTEX) ? sample_start[issue_axis] : job_start[issue_axis];
   end
 
   logic write_valid;
@@ -105,11 +118,11 @@ module sid_angle_request
 
   always_ff @(posedge clk_i) begin
     for (int n = 0; n < NUM_AXES; n++) begin
-      if (sample_event_i[n]) begin
+      if (sample_start[n]) begin
         vertex_theta_q[n] <= theta_i[n];
         vertex_omega_q[n] <= omega_i[n];
       end
-      if (job_event_i[n]) begin
+      if (job_start[n]) begin
         out_theta_q[n] <= theta_i[n];
         out_omega_q[n] <= omega_i[n];
       end
@@ -134,12 +147,12 @@ module sid_angle_request
             out_need_q[n] <= 1'b0;
           end
         end
-        if (sample_event_i[n] && !(issue && issue_live && (issue_kind == KIND_VERTEX) &&
-                                   (issue_axis == AXIS_W'(unsigned'(n))))) begin
+        if (sample_start[n] && !(issue && issue_live && (issue_kind == KIND_VERTEX) &&
+                                 (issue_axis == AXIS_W'(unsigned'(n))))) begin
           vertex_need_q[n] <= 1'b1;
         end
-        if (job_event_i[n] && !(issue && issue_live && (issue_kind == KIND_OUT) &&
-                                (issue_axis == AXIS_W'(unsigned'(n))))) begin
+        if (job_start[n] && !(issue && issue_live && (issue_kind == KIND_OUT) &&
+                              (issue_axis == AXIS_W'(unsigned'(n))))) begin
           out_need_q[n] <= 1'b1;
         end
       end
@@ -335,7 +348,7 @@ module sid_angle_request
             out_pending_q[n] <= 1'b0;
           end
         end
-        if (job_event_i[n]) begin
+        if (job_start[n]) begin
           park_pending_q[n] <= 1'b1;
         end
         if (write_valid && (write_axis == AXIS_W'(unsigned'(n))) && (write_kind == KIND_OUT)) begin
@@ -380,5 +393,12 @@ module sid_angle_request
   assign req_pair_o  = req_pair_q;
   assign req_tag_o   = req_tag_q;
   assign req_angle_o = req_angle_q;
+
+  // work that ends in a cordic request; a vertex alone ends in none, so it may finish in park
+  assign busy_o = (|job_start) || (|out_need_q) ||
+      (stage0_valid_q && stage0_kind_q == KIND_OUT) ||
+      (stage1_valid_q && stage1_kind_q == KIND_OUT) ||
+      (stage2_valid_q && stage2_kind_q == KIND_OUT) ||
+      (|park_pending_q) || (|out_pending_q) || req_valid_q;
 
 endmodule

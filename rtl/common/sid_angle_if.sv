@@ -3,6 +3,7 @@ interface sid_angle_if;
 
   logic req_valid;
   logic req_wake;
+  logic busy;
   logic req_ready;
   logic [AXIS_W-1:0] req_axis;
   sid_pair_e req_pair;
@@ -21,7 +22,8 @@ interface sid_angle_if;
   logic [NUM_AXES-1:0] valid;
 
   modport angle(
-      output req_valid, req_wake, req_axis, req_pair, req_tag, req_angle, omega, omega_obs, valid,
+      output req_valid, req_wake, busy, req_axis, req_pair, req_tag, req_angle, omega, omega_obs,
+      output valid,
       input req_ready
   );
   modport cordic(
@@ -32,6 +34,6 @@ interface sid_angle_if;
       input res_valid, res_axis, res_pair, res_tag, res_sin, res_cos, omega, omega_obs, valid
   );
   modport pwm(input valid);
-  modport pm(input req_valid, req_wake);
+  modport pm(input req_valid, req_wake, busy);
 
 endinterface

@@ -143,7 +143,7 @@ interface sid_cfg_if;
 
   modport rdc(
       input res_on, res_period_shadow, res_period, res_set_shadow, res_set, res_ampl,
-      input res_commit_pending, res_cfg, obs_cfg,
+      input res_commit_pending, res_cfg, obs_cfg, sensorless, axis_enable,
       output res_apply, res_status, res_state, evt_res_fault, evt_res_valid, obs_status
   );
 

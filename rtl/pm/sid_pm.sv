@@ -47,12 +47,13 @@ module sid_pm
   park_state_e state_q;
   logic [GUARD_W-1:0] guard_q;
   logic guard_done;
-  logic dp_idle;
+  logic work_idle;
   logic parked_entry;
 
   assign guard_done = guard_q >= GUARD_W'(unsigned'(GUARD_CYCLES - 1));
-  assign dp_idle = !pm.dp_request && !pm.dp_busy && !angle.req_valid && !pm.cordic_busy;
-  assign parked_entry = (state_q == PARK_STOP) && cfg.park_request && guard_done && dp_idle;
+  assign work_idle = !pm.dp_request && !pm.dp_busy && !angle.req_valid && !angle.busy &&
+      !pm.cordic_busy && !pm.res_work;
+  assign parked_entry = (state_q == PARK_STOP) && cfg.park_request && guard_done && work_idle;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

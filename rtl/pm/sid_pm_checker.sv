@@ -15,9 +15,14 @@ module sid_pm_checker
     input logic parked,
     input logic park_stop,
     input logic parked_state,
+    input logic stop_state,
+    input logic guard_done,
+    input logic park_request,
     input logic evt_parked,
     input logic req_valid,
     input logic req_wake,
+    input logic angle_busy,
+    input logic res_work,
     input logic isolate_dp,
     input logic cordic_busy,
     input logic cap_busy,
@@ -102,6 +107,38 @@ module sid_pm_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       req_valid || req_wake || cordic_busy |=> en_cordic)
   else $error("cordic enable low after a request or a wake");
+
+  // park entry waits for the angle unit and the observers
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      parked_state && !$past(parked_state) |-> !$past(angle_busy) && !$past(res_work))
+  else $error("park entered with angle or observer work in hand");
+
+  assert property (@(posedge clk_i) !reset_active && parked_state && !$past(reset_active)
+      |-> !en_cordic)
+  else $error("cordic domain enabled while parked");
+
+  // A resolver on since the second cycle before the entry excuses the resolver domain, because
+  // the work of a resolver turned off in park runs on after the turn-off.
+  logic res_on_q;
+  logic res_since_q;
+
+  always_ff @(posedge clk_i) begin
+    res_on_q <= res_on != '0;
+    res_since_q <= (res_on != '0) || (parked_state ? res_since_q : res_on_q);
+  end
+
+  assert property (@(posedge clk_i) !reset_active && parked_state && $past(
+      parked_state
+  ) && !$past(
+      reset_active
+  ) && (res_on == '0) && !res_since_q |-> !en_res)
+  else $error("resolver domain enabled while parked with no resolver on");
+
+  // entry held by angle work alone
+  cover_prk_entry_held_angle :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      stop_state && park_request && guard_done && !dp_request && !dp_busy && !req_valid &&
+      !cordic_busy && !res_work && angle_busy);
 
   // operand isolation outside reset cycles and the cycle after them
   logic reset_q;

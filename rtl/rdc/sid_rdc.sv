@@ -51,13 +51,16 @@ module sid_rdc
   // observer entries: the sample scaled to 2^-19 per unit, the stamp from the age
   localparam int OBS_SHIFT = WIDE_W - SAMPLE_W;
 
-  logic [NUM_OBS-1:0] obs_run;
+  logic [NUM_OBS-1:0] obs_on;
   logic [NUM_OBS-1:0] obs_take;
   logic [31:0] obs_stamp[NUM_OBS];
   sid_sample_t obs_sin_q[NUM_OBS];
   sid_sample_t obs_cos_q[NUM_OBS];
 
-  assign obs_run = res.obs_run;
+  // The angle unit registers obs_run, so it falls a cycle after its axis stops being active. The
+  // slot stops with the sensorless enable condition itself, in a cycle that en_res still clocks
+  // from the cycle before, and that edge clears its VALID.
+  assign obs_on = res.obs_run & cfg.sensorless & cfg.axis_enable & ~{NUM_OBS{pm.parked}};
 
   always_comb begin
     for (int s = 0; s < NUM_OBS; s++) begin
@@ -74,7 +77,7 @@ module sid_rdc
       end
     end else begin
       for (int s = 0; s < NUM_OBS; s++) begin
-        if (obs_take[s] && obs_run[s]) begin
+        if (obs_take[s] && obs_on[s]) begin
           obs_sin_q[s] <= SAMPLE_W'(obs.e_beta >>> OBS_SHIFT);
           obs_cos_q[s] <= SAMPLE_W'(obs.e_alpha >>> OBS_SHIFT);
         end
@@ -96,6 +99,7 @@ module sid_rdc
   logic serve_update;
   logic [RDC_SRC_W-1:0] serve_src;
   logic service_busy;
+  logic service_obs_busy;
 
   sid_rdc_service #(
       .NUM_MARKED(NUM_RES),
@@ -106,7 +110,7 @@ module sid_rdc
   ) u_service (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .on_i({obs_run, cfg.res_on}),
+      .on_i({obs_on, cfg.res_on}),
       .mark_i(mark),
       .mark_stamp_i(mark_stamp),
       .mark_positive_i(mark_positive),
@@ -127,7 +131,8 @@ module sid_rdc
       .serve_valid_o(serve_valid),
       .serve_update_o(serve_update),
       .serve_src_o(serve_src),
-      .busy_o(service_busy)
+      .busy_o(service_busy),
+      .direct_busy_o(service_obs_busy)
   );
 
   // The job copies its observer sample when it starts, because an entry of the same slot can
@@ -155,7 +160,7 @@ module sid_rdc
   logic [NUM_SRC-1:0] stale;
   logic [NUM_SRC-1:0] first;
   logic [NUM_SRC-1:0] restart;
-  logic [NUM_SRC-1:0] slot_busy;
+  logic [NUM_RES-1:0] slot_busy;
   logic [NUM_SRC-1:0] stale_set;
   logic [NUM_RES-1:0] pair_open;
   sid_sample_t pair_sin[NUM_RES];
@@ -339,6 +344,7 @@ module sid_rdc
     logic unused_fault;
     logic [RES_FAULT_W-1:0] unused_evt_fault;
     logic unused_evt_valid;
+    logic unused_busy;
     logic unused_pair_open;
     sid_sample_t unused_pair_sin;
     sid_sample_t unused_pair_cos;
@@ -348,7 +354,7 @@ module sid_rdc
     ) u_slot (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
-        .on_i(obs_run[o]),
+        .on_i(obs_on[o]),
         .channel_fault_i(1'b0),
         .valid_count_i(cfg.obs_cfg[o][RES_CFG_TRACK][23:16]),
         .acq_limit_i(cfg.obs_cfg[o][RES_CFG_ACQ][15:0]),
@@ -382,7 +388,7 @@ module sid_rdc
         .status_o(cfg.obs_status[o]),
         .evt_fault_o(unused_evt_fault),
         .evt_valid_o(unused_evt_valid),
-        .busy_o(slot_busy[SRC])
+        .busy_o(unused_busy)
     );
   end
 
@@ -391,7 +397,7 @@ module sid_rdc
   logic [NUM_SRC-1:0] source_on;
 
   // the source can turn off in the cycle of its serve pulse, which then gives no update
-  assign source_on = {obs_run, cfg.res_on};
+  assign source_on = {obs_on, cfg.res_on};
   assign serve_obs = serve_src >= RDC_SRC_W'(NUM_RES);
   assign res.update_valid = serve_valid && serve_update &&
       ((serve_src <= LAST_SRC) && source_on[serve_src]);
@@ -414,9 +420,12 @@ module sid_rdc
   assign cfg.evt_res_valid = evt_valid;
 
   // While a resolver is on the domain runs anyway. After the last one turns off, the clock is kept
-  // until its VALID has cleared and the events have pulsed. An observer slot whose run has stopped
-  // keeps it until its VALID has cleared, because park and disable gate the domain.
-  assign pm.res_busy = service_busy || ((cfg.res_on == '0) && (slot_busy[NUM_RES-1:0] != '0)) ||
-      (slot_busy[NUM_SRC-1:NUM_RES] != '0);
+  // until its VALID has cleared and the events have pulsed. Observer slots need no term, because a
+  // slot stops in a cycle that en_res clocks.
+  assign pm.res_busy = service_busy || ((cfg.res_on == '0) && (slot_busy != '0));
+
+  // Work that the park entry waits for. With a resolver on the domain runs in park anyway, so only
+  // observer work counts then.
+  assign pm.res_work = (obs_take != '0) || service_obs_busy || ((cfg.res_on == '0) && service_busy);
 
 endmodule

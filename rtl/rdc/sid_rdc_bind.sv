@@ -5,8 +5,8 @@ bind sid_rdc sid_rdc_checker #(
 ) u_sid_rdc_checker (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
-    .on({obs_run, cfg.res_on}),
-    .arrive({obs_take & obs_run, res.valid & cfg.res_on}),
+    .on({obs_on, cfg.res_on}),
+    .arrive({obs_take & obs_on, res.valid & cfg.res_on}),
     .push(u_service.push),
     .start(job_start),
     .start_src(job_start_src),
@@ -21,6 +21,11 @@ bind sid_rdc sid_rdc_checker #(
     .queue_kept(u_service.base),
     .job_busy(job_busy),
     .res_busy(pm.res_busy),
+    .res_work(pm.res_work),
+    .obs_entry(obs_take != '0),
+    .obs_valid(obs_valid),
+    .parked(pm.parked),
+    .park_stop(pm.park_stop),
     .exc(res_exc_o),
     .exc_en(res_exc_en_o)
 );

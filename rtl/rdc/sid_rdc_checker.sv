@@ -23,6 +23,11 @@ module sid_rdc_checker
     input logic [COUNT_W:0] queue_kept,
     input logic job_busy,
     input logic res_busy,
+    input logic res_work,
+    input logic obs_entry,
+    input logic [NUM_OBS-1:0] obs_valid,
+    input logic parked,
+    input logic park_stop,
     input logic exc,
     input logic exc_en
 );
@@ -173,6 +178,45 @@ module sid_rdc_checker
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) (queue_count != '0) || job_busy |-> res_busy)
   else $error("resolver work pending without res_busy");
+
+  // Work in hand for the park entry: an entry on obs, a waiting or started observer entry or any
+  // observer job, and while no resolver is on also a waiting or started resolver sample or any job.
+  logic obs_work;
+  logic resolver_work;
+
+  always_comb begin
+    obs_work = obs_entry || (job_busy && (job_src >= RDC_SRC_W'(NUM_RES)));
+    for (int r = NUM_RES; r < NUM_SRC; r++) begin
+      obs_work = obs_work || waiting_q[r] || (jobs_q[r] != '0);
+    end
+    resolver_work = job_busy;
+    for (int r = 0; r < NUM_RES; r++) begin
+      resolver_work = resolver_work || waiting_q[r] || (jobs_q[r] != '0);
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      res_work == (obs_work || ((on[NUM_RES-1:0] == '0) && resolver_work)))
+  else $error("res_work %b with observer work %b, resolver work %b and resolvers on %02h",
+              $sampled(res_work), $sampled(obs_work), $sampled(resolver_work),
+              $sampled(on[NUM_RES-1:0]));
+
+  // a stopped observer slot clears its VALID at the first clocked edge
+  for (genvar s = 0; s < NUM_OBS; s++) begin : g_obs_clear
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !on[NUM_RES+s] |=> !obs_valid[s])
+    else $error("observer slot %0d VALID after a clocked edge with the slot stopped", s);
+  end
+
+  cover_rdc_obs_park_clear :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) parked && (obs_valid != '0));
+
+  // work that holds the park entry
+  cover_rdc_obs_stop :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) park_stop && !parked && obs_work);
+
+  cover_rdc_res_stop :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      park_stop && !parked && (on[NUM_RES-1:0] == '0) && resolver_work && !obs_work);
 
   // excitation pins
   assert property (@(posedge clk_i) !rst_ni |=> !exc && !exc_en)

@@ -43,7 +43,8 @@ module sid_rdc_service #(
     output logic serve_update_o,
     output logic [SRC_W-1:0] serve_src_o,
 
-    output logic busy_o
+    output logic busy_o,
+    output logic direct_busy_o
 );
 
   // a source code past the last source reads as off
@@ -340,5 +341,9 @@ module sid_rdc_service #(
   assign serve_update_o = serve_update_q;
   assign serve_src_o = serve_src_q;
   assign busy_o = busy_q || (count_q != '0) || serve_valid_q;
+
+  // direct entries waiting, in a job or in their serve cycle
+  assign direct_busy_o = (waiting_q != '0) || (busy_q && (src_q >= SRC_W'(NUM_MARKED))) ||
+      (serve_valid_q && (serve_src_q >= SRC_W'(NUM_MARKED)));
 
 endmodule

@@ -4,6 +4,7 @@ module tb_angle;
 
   localparam int WATCHDOG_CYCLES = 600000;
   localparam int HISTORY = 512;
+  localparam int BUSY_TAIL = 12;
   localparam int ENC_CPR = CFG_ENC_FIRST + 0;
   localparam int ENC_POLES = CFG_ENC_FIRST + 1;
   localparam int ENC_OFFSET = CFG_ENC_FIRST + 2;
@@ -250,6 +251,9 @@ module tb_angle;
   int job_cycle[NUM_AXES];
   int park_latency_max;
   int out_latency_max;
+  int park_latency_last[NUM_AXES];
+  int out_latency_last[NUM_AXES];
+  int last_work_cycle;
   int requests_checked;
   bit hold_valid;
   logic [AXIS_W-1:0] hold_axis;
@@ -309,6 +313,19 @@ module tb_angle;
       end
       hold_valid = 1'b0;
     end else begin
+      // Busy runs from a job event to the acceptance of the last request it needs. A vertex
+      // alone leaves no request and is not counted.
+      begin
+        bit work;
+        work = !pm.parked && (events.job_event != '0);
+        for (int n = 0; n < NUM_AXES; n++) work = work || park_waiting[n] || out_waiting[n];
+        if (work) last_work_cycle = cycle;
+        if (work && angle.busy !== 1'b1) fail($sformatf("cycle %0d: busy low with work", cycle));
+        if (angle.busy !== 1'b0 && cycle - last_work_cycle > BUSY_TAIL)
+          fail($sformatf("cycle %0d: busy %0d cycles after the last work", cycle,
+                         cycle - last_work_cycle));
+      end
+
       // valid requests hold until accepted
       if (hold_valid) begin
         if (!angle.req_valid || angle.req_axis != hold_axis || angle.req_pair != hold_pair ||
@@ -352,6 +369,7 @@ module tb_angle;
                  32'(park_expected[n])
                  ));
           if (cycle - job_cycle[n] > park_latency_max) park_latency_max = cycle - job_cycle[n];
+          park_latency_last[n] = cycle - job_cycle[n];
           compare_true(n, "vertex", angle.req_angle, park_true[n]);
           park_waiting[n] = 1'b0;
         end else begin
@@ -364,6 +382,7 @@ module tb_angle;
                  32'(out_expected[n])
                  ));
           if (cycle - job_cycle[n] > out_latency_max) out_latency_max = cycle - job_cycle[n];
+          out_latency_last[n] = cycle - job_cycle[n];
           compare_true(n, "output", angle.req_angle, out_true[n]);
           out_waiting[n] = 1'b0;
         end
@@ -374,13 +393,15 @@ module tb_angle;
         longint omega;
         theta = longint'(cfg.enc_status[n][ST_THETA]);
         omega = longint'(angle.omega[n]);
-        if (events.sample_event[n]) begin
+        // events in park start nothing, but a job event still takes a tag
+        if (events.job_event[n] && pm.parked) event_count[n]++;
+        if (events.sample_event[n] && !pm.parked) begin
           vertex_expected[n] =
               project(theta, omega, pin_latency(n) - longint'(cfg.cfg[n][PWM_DELAY][15:0]));
           vertex_true[n] =
               true_angle(n, place_history[n][(step-1-int'(cfg.cfg[n][PWM_DELAY][15:0]))%HISTORY]);
         end
-        if (events.job_event[n]) begin
+        if (events.job_event[n] && !pm.parked) begin
           if ((park_waiting[n] || out_waiting[n]) && !replace_allowed)
             fail($sformatf("axis %0d: job before the last requests", n));
           park_expected[n] = vertex_expected[n];
@@ -1416,6 +1437,7 @@ module tb_angle;
 
   `include "tb_angle_sensorless.svh"
   `include "tb_angle_index.svh"
+  `include "tb_angle_park.svh"
 
   string test_name;
 
@@ -1427,6 +1449,7 @@ module tb_angle;
     true_error_max = 0.0;
     theta_error_max = 0.0;
     requests_checked = 0;
+    last_work_cycle = 0;
     ready = 1'b1;
     hall = {NUM_AXES{3'b001}};
     events.sample_event = '0;
@@ -1489,7 +1512,16 @@ module tb_angle;
 
     if (!$value$plusargs("test=%s", test_name)) test_name = "";
 
-    if (test_name == "index_timing") begin
+    if (test_name == "park_events") begin
+      test_park_events();
+      if (errors == 0 && park_points == PARK_POINTS && requests_checked > 150) begin
+        $display("TEST PASSED tb_angle %s", test_name);
+      end else begin
+        $error("%0d errors", errors);
+        $display("TEST FAILED tb_angle %s", test_name);
+      end
+      $finish;
+    end else if (test_name == "index_timing") begin
       test_index_timing();
       if (errors == 0 && index_cases == 37 && index_checks > 5000) begin
         $display("TEST PASSED tb_angle %s", test_name);

@@ -61,12 +61,14 @@ module tb_pm;
   logic tb_dp_busy;
   logic tb_req_valid;
   logic tb_req_wake;
+  logic tb_angle_busy;
   logic tb_cordic_busy;
   logic tb_cap_busy;
   logic [NUM_AXES-1:0] tb_lend;
   logic [CH_PER_AXIS-1:0] tb_ch_enable[NUM_AXES];
   logic [NUM_RES-1:0] tb_res_on;
   logic tb_res_busy;
+  logic tb_obs_busy;
   logic [NUM_AXES-1:0] tb_sensorless;
 
   always @(negedge clk) begin
@@ -78,12 +80,14 @@ module tb_pm;
     pm.dp_busy = tb_dp_busy;
     angle.req_valid = tb_req_valid;
     angle.req_wake = tb_req_wake;
+    angle.busy = tb_angle_busy;
     pm.cordic_busy = tb_cordic_busy;
     pm.cap_busy = tb_cap_busy;
     cfg.lend = tb_lend;
     cfg.ch_enable = tb_ch_enable;
     cfg.res_on = tb_res_on;
     pm.res_busy = tb_res_busy;
+    pm.res_work = tb_obs_busy;
     cfg.sensorless = tb_sensorless;
   end
 
@@ -201,7 +205,8 @@ module tb_pm;
   task automatic model_step();
     logic idle;
     model_state_e next;
-    idle = !pm.dp_request && !pm.dp_busy && !angle.req_valid && !pm.cordic_busy;
+    idle = !pm.dp_request && !pm.dp_busy && !angle.req_valid && !angle.busy && !pm.cordic_busy &&
+        !pm.res_work;
 
     if (in_reset()) begin
       m_en_dp_q = 1'b1;
@@ -268,12 +273,14 @@ module tb_pm;
     tb_dp_busy = 1'b0;
     tb_req_valid = 1'b0;
     tb_req_wake = 1'b0;
+    tb_angle_busy = 1'b0;
     tb_cordic_busy = 1'b0;
     tb_cap_busy = 1'b0;
     tb_lend = '0;
     for (int n = 0; n < NUM_AXES; n++) tb_ch_enable[n] = '0;
     tb_res_on = '0;
     tb_res_busy = 1'b0;
+    tb_obs_busy = 1'b0;
     tb_sensorless = '0;
   endtask
 
@@ -415,6 +422,91 @@ module tb_pm;
     check_gated_edges("park");
   endtask
 
+  // Park entry waits for angle and observer work. The last change is made on a clock edge, so the
+  // first cycle without work is known exactly.
+  task automatic test_park_work();
+    int parked_before;
+    sid_word_t cordic_before;
+    idle_inputs();
+    wait_cycles(4);
+    parked_before = m_parked_events;
+    tb_axis_enable = 4'b0011;
+    tb_angle_busy = 1'b1;
+    tb_park = 1'b1;
+    wait_cycles(12);
+    if (!pm.park_stop || pm.parked) fail("park work: entered with angle work");
+    tb_obs_busy = 1'b1;
+    wait_cycles(2);
+    tb_angle_busy = 1'b0;
+    wait_cycles(12);
+    if (pm.parked) fail("park work: entered with observer work");
+
+    // one or the other in every cycle
+    for (int i = 0; i < 12; i++) begin
+      tb_angle_busy = i % 2 == 0;
+      tb_obs_busy   = i % 2 != 0;
+      wait_cycles(1);
+    end
+    tb_angle_busy = 1'b0;
+    tb_obs_busy   = 1'b1;
+    wait_cycles(2);
+    if (pm.parked) fail("park work: entered with alternating work");
+
+    @(posedge clk);
+    pm.res_work <= 1'b0;
+    tb_obs_busy = 1'b0;
+    @(negedge clk);
+    if (pm.parked) fail("park work: parked in the first cycle without work");
+
+    // an event in the first cycle of park shows as angle work and starts nothing
+    @(posedge clk);
+    angle.busy <= 1'b1;
+    tb_angle_busy = 1'b1;
+    @(negedge clk);
+    if (!pm.parked || !cfg.evt_parked) fail("park work: not parked after the cycle without work");
+    cordic_before = cfg.pm_count[PM_COUNT_CORDIC];
+    @(posedge clk);
+    angle.busy <= 1'b0;
+    tb_angle_busy = 1'b0;
+    for (int i = 0; i < 20; i++) begin
+      tb_angle_busy = i % 7 == 3;
+      tb_obs_busy   = i % 5 == 1;
+      wait_cycles(1);
+      if (pm.en_cordic || pm.en_dp || !pm.parked) fail("park work: cordic or datapath enabled");
+    end
+    tb_angle_busy = 1'b0;
+    tb_obs_busy   = 1'b0;
+    if (cfg.pm_count[PM_COUNT_CORDIC] != cordic_before) begin
+      fail("park work: PM_COUNT CORDIC advanced in park");
+    end
+    tb_park = 1'b0;
+    wait_cycles(6);
+    if (pm.parked || pm.park_stop) fail("park work: not left");
+
+    // work that ends in the first stop cycle leaves the entry to the guard
+    @(posedge clk);
+    cfg.park_request <= 1'b1;
+    angle.busy <= 1'b1;
+    pm.res_work <= 1'b1;
+    tb_park = 1'b1;
+    tb_angle_busy = 1'b1;
+    tb_obs_busy = 1'b1;
+    @(posedge clk);
+    @(posedge clk);
+    angle.busy <= 1'b0;
+    pm.res_work <= 1'b0;
+    tb_angle_busy = 1'b0;
+    tb_obs_busy = 1'b0;
+    @(negedge clk);
+    if (!pm.park_stop || pm.parked) fail("park work: guard cycle");
+    @(negedge clk);
+    if (!pm.parked) fail("park work: entry later than the guard");
+    tb_park = 1'b0;
+    wait_cycles(6);
+    if (m_parked_events != parked_before + 2) fail("park work: parked event count");
+    check_gated_edges("park work");
+  endtask
+
   task automatic test_reset_in_park();
     tb_axis_enable = 4'b1111;
     tb_park = 1'b1;
@@ -482,6 +574,27 @@ module tb_pm;
     check_gated_edges("edge reset");
   endtask
 
+  // The last resolver turns off on a clock edge with res_busy high for that cycle and the next, so
+  // the domain runs for exactly two more cycles.
+  task automatic resolver_off_busy(input string name);
+    @(posedge clk);
+    cfg.res_on <= '0;
+    pm.res_busy <= 1'b1;
+    tb_res_on = '0;
+    tb_res_busy = 1'b1;
+    for (int i = 0; i < 2; i++) begin
+      @(negedge clk);
+      if (!pm.en_res) fail($sformatf("%s: resolver domain stopped in busy cycle %0d", name, i + 1));
+    end
+    @(posedge clk);
+    pm.res_busy <= 1'b0;
+    tb_res_busy = 1'b0;
+    @(negedge clk);
+    if (!pm.en_res) fail({name, ": resolver domain stopped in the cycle after busy"});
+    @(negedge clk);
+    if (pm.en_res) fail({name, ": resolver domain enabled after busy"});
+  endtask
+
   // axis 2 lends pair 0 (resolver 4) while axis 0 runs a motor
   task automatic test_lend_park();
     tb_axis_enable = 4'b0001;
@@ -502,14 +615,8 @@ module tb_pm;
     if (pm.en_filter != 4'b0100 || pm.en_axis != '0) fail("lend: filter domains in park");
     if (!pm.en_res) fail("lend: resolver domain stopped in park");
 
-    // a queued sample keeps the resolver domain running after the last resolver turns off
-    tb_res_on   = '0;
-    tb_res_busy = 1'b1;
-    wait_cycles(5);
-    if (!pm.en_res) fail("lend: resolver domain stopped while busy");
-    tb_res_busy = 1'b0;
-    wait_cycles(3);
-    if (pm.en_res) fail("lend: resolver domain still enabled");
+    // the unit stays busy in the cycle in which the last resolver turns off and in the next one
+    resolver_off_busy("lend");
 
     // lending with every channel off needs no filter clock
     tb_ch_enable[2] = 4'b0000;
@@ -559,13 +666,15 @@ module tb_pm;
     wait_cycles(1);
     if (pm.en_res) fail("sensorless: resolver domain enabled while parked");
 
-    // a unit that still clears its slots keeps the domain on in park
-    tb_res_busy = 1'b1;
-    wait_cycles(2);
-    if (!pm.en_res) fail("sensorless: resolver domain stopped while busy in park");
-    tb_res_busy = 1'b0;
-    wait_cycles(2);
-    if (pm.en_res) fail("sensorless: resolver domain on in park");
+    // a resolver turned on and off in park, and the unit busy after it
+    @(posedge clk);
+    cfg.res_on <= NUM_RES'(1) << 2;
+    tb_res_on = NUM_RES'(1) << 2;
+    @(negedge clk);
+    if (pm.en_res) fail("sensorless: resolver enable rose with res_on");
+    @(negedge clk);
+    if (!pm.en_res) fail("sensorless: resolver domain not enabled in park");
+    resolver_off_busy("sensorless");
     tb_park = 1'b0;
     while (pm.parked) begin
       if (pm.en_res) fail("sensorless: resolver domain on before parked fell");
@@ -680,19 +789,30 @@ module tb_pm;
   endtask
 
   task automatic test_random(input int steps);
+    logic angle_work;
+    logic cordic_work;
     for (int i = 0; i < steps; i++) begin
       // the scheduler requests nothing during park, and a stopped datapath stays idle
       tb_dp_request = ($urandom_range(3) == 0) && !pm.park_stop;
       tb_dp_busy = ($urandom_range(2) == 0) && !pm.parked && !(pm.park_stop && !tb_dp_busy);
-      tb_req_valid = ($urandom_range(5) == 0);
-      tb_req_wake = ($urandom_range(5) == 0);
-      tb_cordic_busy = ($urandom_range(4) == 0);
+      // The angle unit requests only with work in hand and takes none in park, and the CORDIC is
+      // busy only after a request. pm.parked can be a cycle old here, so a request also needs
+      // angle work in the cycle before, which the entry excludes.
+      angle_work = tb_angle_busy;
+      cordic_work = tb_req_valid || tb_cordic_busy;
+      tb_req_valid = ($urandom_range(5) == 0) && angle_work && !pm.parked;
+      tb_req_wake = ($urandom_range(5) == 0) && angle_work && !pm.parked;
+      tb_angle_busy = ($urandom_range(4) == 0) || tb_req_valid || tb_req_wake;
+      tb_cordic_busy = ($urandom_range(4) != 0) && cordic_work;
+      tb_obs_busy = ($urandom_range(5) == 0);
       tb_cap_busy = ($urandom_range(6) == 0);
       if ($urandom_range(40) == 0) tb_axis_enable = 4'($urandom);
       if ($urandom_range(50) == 0) tb_lend = 4'($urandom);
       if ($urandom_range(30) == 0) tb_ch_enable[$urandom_range(NUM_AXES-1)] = 4'($urandom);
       if ($urandom_range(45) == 0) tb_res_on = NUM_RES'($urandom) & NUM_RES'($urandom);
+      // in park the resolver unit is busy only while a resolver is on
       tb_res_busy = ($urandom_range(7) == 0) ? !tb_res_busy : tb_res_busy;
+      if (pm.park_stop && (tb_res_on == '0)) tb_res_busy = 1'b0;
       if ($urandom_range(35) == 0) tb_sensorless = 4'($urandom);
       if ($urandom_range(60) == 0) tb_park = !tb_park;
       if ($urandom_range(2000) == 0) tb_presetn = 1'b0;
@@ -746,6 +866,7 @@ module tb_pm;
     test_reset_enables();
     test_domains();
     test_park();
+    test_park_work();
     test_reset_in_park();
     test_edge_reset();
     test_lend_park();

@@ -80,6 +80,7 @@ module tb_rdc;
   } status_entry_t;
 
   logic clk;
+  logic clk_res;
   logic rst_n;
   logic exc;
   logic exc_en;
@@ -89,8 +90,16 @@ module tb_rdc;
   sid_res_if res ();
   sid_obs_if obs ();
 
-  sid_rdc u_dut (
+  // the resolver domain clock, gated by en_res as in the block
+  sid_clock_gate u_gate_res (
       .clk_i(clk),
+      .en_i(pm.en_res),
+      .test_en_i(1'b0),
+      .clk_o(clk_res)
+  );
+
+  sid_rdc u_dut (
+      .clk_i(clk_res),
       .rst_ni(rst_n),
       .res_exc_o(exc),
       .res_exc_en_o(exc_en),
@@ -166,6 +175,25 @@ module tb_rdc;
   logic [NUM_OBS-1:0] tb_run;
   sid_word_t tb_obs_cfg[NUM_OBS][RES_CFG_WORDS];
 
+  // Power manager stand-in: en_res is high unless gated, then it follows the block's enable
+  // register. The park states follow GLB_CTRL.PARK as in the block, the entry waiting for res_work.
+  typedef enum {
+    PARK_RUN,
+    PARK_STOP,
+    PARK_PARKED,
+    PARK_WAKE
+  } park_state_e;
+
+  logic tb_gated;
+  logic tb_park_request;
+  logic [NUM_OBS-1:0] tb_sensorless;
+  logic [NUM_AXES-1:0] tb_axis_enable;
+  logic en_res_q;
+  park_state_e park_state;
+  int park_guard;
+  longint parked_from;
+  logic [3:0] res_on_history;
+
   // observer entries waiting for their cycle
   obs_entry_t obs_plan[$];
 
@@ -200,13 +228,15 @@ module tb_rdc;
       for (int w = 0; w < RES_CFG_WORDS; w++) cfg.obs_cfg[s][w] = tb_obs_cfg[s][w];
     end
     res.obs_run = tb_run;
-    pm.en_res   = 1'b1;
-    pm.parked   = 1'b0;
+    pm.en_res = (tb_gated !== 1'b1) || en_res_q || (tb_rst_n !== 1'b1);
+    pm.park_stop = park_state != PARK_RUN;
+    pm.parked = (park_state == PARK_PARKED) || (park_state == PARK_WAKE);
+    cfg.sensorless = tb_sensorless;
     for (int n = 0; n < NUM_AXES; n++) begin
       cfg.lend[n] = (tb_on[PAIRS_PER_AXIS*n+:PAIRS_PER_AXIS] != '0);
       cfg.res_source[n] = 1'b0;
       cfg.res_select[n] = '0;
-      cfg.axis_enable[n] = 1'b0;
+      cfg.axis_enable[n] = tb_axis_enable[n];
       pm.en_filter[n] = cfg.lend[n];
     end
 
@@ -395,6 +425,10 @@ module tb_rdc;
   longint last_peak;
   logic [NUM_OBS-1:0] prev_run;
   logic [NUM_OBS-1:0] prev_obs_valid;
+  logic prev_res_work;
+  logic prev_res_busy;
+  logic prev_en_res;
+  bit work_expected;
   bit [RES_FAULT_W-1:0] obs_bits_seen[NUM_OBS];
   longint obs_replaced;
   longint obs_dropped;
@@ -690,9 +724,35 @@ module tb_rdc;
     end
   endtask
 
+  // an observer slot runs while its run is high and its axis is sensorless, enabled and not parked
+  function automatic bit obs_on_of(input int s);
+    return (res.obs_run[s] === 1'b1) && (cfg.sensorless[s] === 1'b1) &&
+        (cfg.axis_enable[s] === 1'b1) && (pm.parked !== 1'b1);
+  endfunction
+
   function automatic bit source_on(input int r);
     if (r < NUM_RES) return cfg.res_on[r] === 1'b1;
-    return res.obs_run[r-NUM_RES] === 1'b1;
+    return obs_on_of(r - NUM_RES);
+  endfunction
+
+  // Work in hand from the service model as it stands at the start of the cycle: an entry on obs,
+  // an observer entry waiting, in a job even if dropped or in its update cycle, and with no
+  // resolver on the same for resolver samples.
+  function automatic bit res_work_now();
+    bit resolvers_off;
+    resolvers_off = (cfg.res_on == '0);
+    if (obs.valid === 1'b1) return 1'b1;
+    foreach (queue[i]) begin
+      automatic longint length = queue[i].sample.settled ? JOB_CYCLES : 1;
+      automatic bit kept = (queue[i].drop < 0) || (queue[i].drop >= cycle);
+      if (queue[i].r >= NUM_RES || resolvers_off) begin
+        if (!queue[i].started && queue[i].arrival < cycle && kept) return 1'b1;
+        if (queue[i].started && cycle > queue[i].start && cycle <= queue[i].start + length)
+          return 1'b1;
+        if (queue[i].started && cycle == queue[i].start + length + 1 && kept) return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   // settled entries ahead of queue position idx, the one in service included
@@ -765,7 +825,7 @@ module tb_rdc;
       if (bank_queue[i].cycle == cycle && cfg.res_on[bank_queue[i].r]) burst++;
     end
     res_burst = burst;
-    if (obs.valid === 1'b1 && res.obs_run[obs.axis] === 1'b1) burst++;
+    if (obs.valid === 1'b1 && obs_on_of(int'(obs.axis))) burst++;
     settled_ahead = settled_ahead_of(queue.size(), obs_ahead);
     quiet = !settled_ahead;
     rank = 0;
@@ -808,7 +868,7 @@ module tb_rdc;
       automatic int waiting = -1;
       obs_entries++;
       last_activity = cycle;
-      if (res.obs_run[slot] !== 1'b1) begin
+      if (!obs_on_of(slot)) begin
         obs_dropped++;
       end else begin
         foreach (queue[i]) begin
@@ -1128,9 +1188,20 @@ module tb_rdc;
       fail("res_busy low before the VALID cleared by the last turn-off and its event were clocked");
     end
     for (int s = 0; s < NUM_OBS; s++) begin
-      if (res.obs_run[s] !== 1'b1 && res.obs_valid[s] === 1'b1 && pm.res_busy !== 1'b1) begin
-        fail($sformatf("res_busy low while observer slot %0d is stopped and still VALID", s));
+      if (!obs_on_of(s) && res.obs_valid[s] === 1'b1 && pm.en_res !== 1'b1) begin
+        fail($sformatf("observer slot %0d stopped and VALID in a cycle without en_res", s));
       end
+    end
+    if (pm.res_work !== work_expected) begin
+      fail($sformatf("res_work %b, work in hand %b", pm.res_work, work_expected));
+    end
+
+    // with no resolver on in this cycle or the three before, the domain sleeps from the second
+    // parked cycle
+    if (tb_gated === 1'b1 && park_state == PARK_PARKED && cycle > parked_from &&
+        cfg.res_on == '0 && res_on_history[2:0] == '0 && pm.en_res !== 1'b0) begin
+      fail($sformatf("en_res high in PARKED cycle %0d with no resolver on",
+                     cycle - parked_from + 1));
     end
     if (queue.size() == 0 && bank_queue.size() == 0 && obs_plan.size() == 0 &&
         cycle - last_activity > IDLE_CYCLES && pm.res_busy !== 1'b0) begin
@@ -1430,9 +1501,9 @@ module tb_rdc;
     // live bits: ON is the run, FAULT and the channel bit stay 0
     if (rst_n === 1'b1 && started && cycle > loose_until[r] + 1) begin
       flags_expected = '0;
-      flags_expected[RES_FLAG_ON] = res.obs_run[s];
+      flags_expected[RES_FLAG_ON] = obs_on_of(s);
       flags_expected[RES_FLAG_VALID] = res.obs_valid[s];
-      flags_expected[RES_FLAG_ACQUIRING] = res.obs_run[s] && !res.obs_valid[s];
+      flags_expected[RES_FLAG_ACQUIRING] = obs_on_of(s) && !res.obs_valid[s];
       flags_mask = '0;
       flags_mask[RES_FLAG_ON] = 1'b1;
       flags_mask[RES_FLAG_VALID] = 1'b1;
@@ -1499,10 +1570,10 @@ module tb_rdc;
            ));
     end
     flags_expected = '0;
-    flags_expected[RES_FLAG_ON] = res.obs_run[s];
+    flags_expected[RES_FLAG_ON] = obs_on_of(s);
     flags_expected[RES_FLAG_VALID] = res.obs_valid[s];
     flags_expected[RES_FLAG_SETTLED] = 1'b1;
-    flags_expected[RES_FLAG_ACQUIRING] = res.obs_run[s] && !res.obs_valid[s];
+    flags_expected[RES_FLAG_ACQUIRING] = obs_on_of(s) && !res.obs_valid[s];
     flags_expected[RES_FLAG_NOW_LSB+:RES_FAULT_W] = result.bits;
     flags_expected[RES_FLAG_UPDATES_LSB+:16] = 16'(result.updates);
     if (words[RES_ST_FLAGS] !== flags_expected) begin
@@ -1520,6 +1591,7 @@ module tb_rdc;
     running_on = (rst_n === 1'b1) && (cfg.res_on != '0);
     running = prev_running && (rst_n === 1'b1);
     reset_near = (rst_n !== 1'b1) || (prev_rst_n !== 1'b1) || !started;
+    work_expected = res_work_now();
     for (int r = 0; r < NUM_SRC; r++) check_valid(r);
 
     // a core reset empties the queue and restarts every resolver
@@ -1556,10 +1628,10 @@ module tb_rdc;
       end
     end
 
-    // an observer slot is held restarted while its run is low
+    // an observer slot is held restarted while its run is low or the block is parked
     for (int s = 0; s < NUM_OBS; s++) begin
-      if (res.obs_run[s] !== 1'b1 && prev_run[s] === 1'b1) last_activity = cycle;
-      if (rst_n === 1'b1 && res.obs_run[s] !== 1'b1) begin
+      if (!obs_on_of(s) && prev_run[s] === 1'b1) last_activity = cycle;
+      if (rst_n === 1'b1 && !obs_on_of(s)) begin
         model_reset_resolver(NUM_RES + s);
         foreach (queue[i]) begin
           if (queue[i].r == NUM_RES + s) begin
@@ -1623,8 +1695,47 @@ module tb_rdc;
     prev_chan = res.channel_fault;
     prev_av = res.angle_valid;
     prev_fault = res.fault;
-    prev_run = res.obs_run;
+    for (int s = 0; s < NUM_OBS; s++) prev_run[s] = obs_on_of(s);
     prev_obs_valid = res.obs_valid;
+    prev_res_work = pm.res_work;
+    prev_res_busy = pm.res_busy;
+    prev_en_res = pm.en_res;
+
+    // the power manager's enable register and park states
+    en_res_q = (rst_n !== 1'b1) || (cfg.res_on != '0) || (pm.res_busy === 1'b1) ||
+        (((cfg.sensorless & cfg.axis_enable) != '0) && (pm.parked !== 1'b1));
+    res_on_history = {res_on_history[2:0], (rst_n !== 1'b1) || (cfg.res_on != '0)};
+    if (rst_n !== 1'b1) begin
+      park_state = PARK_RUN;
+      park_guard = 0;
+    end else begin
+      case (park_state)
+        PARK_RUN: begin
+          park_guard = 0;
+          if (tb_park_request) park_state = PARK_STOP;
+        end
+        PARK_STOP: begin
+          if (!tb_park_request) begin
+            park_state = PARK_RUN;
+          end else if (park_guard >= 1 && pm.res_work === 1'b0) begin
+            park_state = PARK_PARKED;
+            park_guard = 0;
+            parked_from = cycle + 1;
+          end else if (park_guard < 1) begin
+            park_guard++;
+          end
+        end
+        PARK_PARKED: if (!tb_park_request) park_state = PARK_WAKE;
+        PARK_WAKE: begin
+          if (park_guard >= 1) begin
+            park_state = PARK_RUN;
+            park_guard = 0;
+          end else begin
+            park_guard++;
+          end
+        end
+      endcase
+    end
     prev2_running = prev_running;
     prev_running = running_on;
     prev_phase_running = running;
@@ -1680,6 +1791,15 @@ module tb_rdc;
     tb_pending = 1'b0;
     tb_channel_fault = '0;
     tb_run = '0;
+    tb_gated = 1'b0;
+    tb_park_request = 1'b0;
+    tb_sensorless = '1;
+    tb_axis_enable = '1;
+    en_res_q = 1'b1;
+    park_state = PARK_RUN;
+    park_guard = 0;
+    parked_from = -1;
+    res_on_history = '1;
     obs_plan.delete();
     for (int s = 0; s < NUM_OBS; s++) begin
       tb_obs_cfg[s][RES_CFG_KP] = {11'd0, 5'd0, 16'h8000};
@@ -2733,6 +2853,307 @@ module tb_rdc;
     $display("rdc_obs_run: %0d entries dropped, %0d observer updates", obs_dropped, obs_updates);
   endtask
 
+  // res_work as the monitor sampled it from cycle from to cycle to, high from first to last
+  task automatic expect_res_work(input longint from, input longint to, input longint first,
+                                 input longint last, input string what);
+    while (cycle < from) wait_cycles(1);
+    while (cycle <= to) begin
+      wait_cycles(1);
+      if (prev_res_work !== ((cycle - 1 >= first) && (cycle - 1 <= last))) begin
+        fail($sformatf("%s: res_work %b in cycle %0d, expected high from %0d to %0d", what,
+                       prev_res_work, cycle - 1, first, last));
+      end
+    end
+  endtask
+
+  // en_res, res_busy and the VALID of slot s in count cycles from cycle from: en_res and res_busy
+  // as bit i of en_head and busy_head in cycle from + i, then as en_tail and 0; VALID low from
+  // cycle valid_low
+  task automatic expect_clear(input int s, input longint from, input int count,
+                              input logic [7:0] en_head, input logic en_tail,
+                              input logic [7:0] busy_head, input longint valid_low,
+                              input string what);
+    int high;
+    longint at;
+    logic en_expected;
+    logic busy_expected;
+    high = 0;
+    while (cycle < from) wait_cycles(1);
+    repeat (count) begin
+      wait_cycles(1);
+      at = cycle - 1;
+      en_expected = (at - from < 8) ? en_head[at-from] : en_tail;
+      busy_expected = (at - from < 8) ? busy_head[at-from] : 1'b0;
+      if (prev_en_res !== en_expected) begin
+        fail($sformatf("%s: en_res %b in cycle %0d of %0d", what, prev_en_res, at - from, count));
+      end
+      if (prev_res_busy !== busy_expected) begin
+        fail($sformatf("%s: res_busy %b in cycle %0d of %0d", what, prev_res_busy, at - from,
+                       count));
+      end
+      if (prev_en_res === 1'b1) high++;
+      if (at >= valid_low && prev_obs_valid[s] !== 1'b0) begin
+        fail($sformatf("%s: slot %0d VALID in cycle %0d of %0d", what, s, at - from, count));
+      end
+    end
+    $display("rdc_obs_park: %s: en_res high in %0d of %0d cycles", what, high, count);
+  endtask
+
+  task automatic expect_parked_from(input longint first, input string what);
+    while (cycle <= first) wait_cycles(1);
+    if (parked_from != first) fail($sformatf("%s: parked from cycle %0d, expected %0d", what,
+                                             parked_from, first));
+  endtask
+
+  // park request cleared; returns in the first cycle of RUN
+  task automatic leave_park();
+    tb_park_request = 1'b0;
+    while (park_state != PARK_RUN) wait_cycles(1);
+  endtask
+
+  // the cycle in which a settled job of source r started, at most two cycles ago
+  task automatic wait_job_start(input int r, output longint at);
+    at = -1;
+    while (at < 0) begin
+      foreach (queue[i]) begin
+        if (queue[i].r == r && queue[i].started && queue[i].sample.settled &&
+            queue[i].start >= cycle - 2)
+          at = queue[i].start;
+      end
+      if (at < 0) wait_cycles(1);
+    end
+  endtask
+
+  task automatic obs_acquire(input logic [NUM_OBS-1:0] slots);
+    for (int k = 0; k < 8; k++) begin
+      for (int s = 0; s < NUM_OBS; s++) begin
+        if (slots[s]) void'(plan_obs_after(s, cycle + 5, 50));
+      end
+      wait_cycles(200);
+    end
+    if ((prev_obs_valid & slots) !== slots) fail($sformatf("slots %b not VALID", slots));
+  endtask
+
+  // res_work over the life of an observer entry, and a stopped slot cleared at its one clocked
+  // edge while the domain is gated as in the block
+  task automatic test_obs_park();
+    longint at;
+    longint mark;
+    longint replaced_before;
+    longint updates_before;
+    setup(20000, 20);
+    tb_gated = 1'b1;
+    tb_sensorless = 4'b0011;
+    tb_run = 4'b0011;
+    wait_cycles(20);
+
+    // a lone entry: its cycle, one waiting, the job and the update cycle
+    at = cycle + 10;
+    plan_obs(0, at, 20);
+    obs_last_plan[0] = at;
+    obs_last_stamp[0] = at - 20;
+    updates_before = upd_count[NUM_RES];
+    expect_res_work(at - 5, at + 40, at, at + 1 + SERVE_DELAY, "lone entry");
+    if (upd_count[NUM_RES] != updates_before + 1) fail("lone entry: no update");
+
+    // an entry that waits behind a job of slot 1 and is replaced, then served
+    at = cycle + 10;
+    plan_obs(1, at, 20);
+    obs_last_plan[1] = at;
+    obs_last_stamp[1] = at - 20;
+    plan_obs(0, at + 2, 20);
+    plan_obs(0, at + 12, 20);
+    obs_last_plan[0] = at + 12;
+    obs_last_stamp[0] = at + 12 - 20;
+    replaced_before = obs_replaced;
+    updates_before = upd_count[NUM_RES];
+    expect_res_work(at - 5, at + 75, at, at + 1 + JOB_CYCLES + SERVE_DELAY, "replaced entry");
+    if (obs_replaced != replaced_before + 1) fail("replaced entry: no replacement");
+    if (upd_count[NUM_RES] != updates_before + 1) fail("replaced entry: not one update of slot 0");
+
+    // the run falls during the job and in the update cycle: the job ends without its update
+    for (int k = 0; k < 2; k++) begin
+      at = cycle + 10;
+      plan_obs(0, at, 20);
+      obs_last_plan[0] = at;
+      obs_last_stamp[0] = at - 20;
+      updates_before = upd_count[NUM_RES];
+      fork
+        begin
+          while (cycle < ((k == 0) ? at + 10 : at + 1 + SERVE_DELAY)) wait_cycles(1);
+          tb_run[0] = 1'b0;
+          wait_cycles(1);
+          tb_run[0] = 1'b1;
+        end
+        expect_res_work(at - 5, at + 40, at,
+                        (k == 0) ? at + 1 + JOB_CYCLES : at + 1 + SERVE_DELAY, "dropped entry");
+      join
+      if (upd_count[NUM_RES] != updates_before) fail("dropped entry: update given");
+    end
+
+    // Park requested while an entry of slot 0 is in hand: the entry waits for its update, the slots
+    // stop with parked and the angle unit's run falls a cycle later.
+    obs_acquire(4'b0011);
+    wait_cycles(100);
+    at = cycle + 10;
+    plan_obs(0, at, 20);
+    obs_last_plan[0] = at;
+    obs_last_stamp[0] = at - 20;
+    updates_before = upd_count[NUM_RES];
+    mark = at + SERVE_DELAY + 3;
+    fork
+      begin
+        while (cycle < at + 2) wait_cycles(1);
+        tb_park_request = 1'b1;
+        while (cycle < mark + 1) wait_cycles(1);
+        tb_run = 4'b0000;
+      end
+      expect_res_work(at - 5, at + 40, at, at + 1 + SERVE_DELAY, "entry in STOP");
+      expect_clear(0, mark, 300, 8'b0000_0001, 1'b0, 8'b0, mark + 1, "park");
+    join
+    expect_parked_from(mark, "entry in STOP");
+    if (upd_count[NUM_RES] != updates_before + 1) fail("entry in STOP: no update before the park");
+    if (prev_obs_valid !== 4'b0000) fail("park: a slot VALID");
+    if (cfg.obs_status[0][RES_ST_FLAGS][RES_FLAG_VALID] !== 1'b0 ||
+        cfg.obs_status[1][RES_ST_FLAGS][RES_FLAG_VALID] !== 1'b0) begin
+      fail("park: OBS_FLAGS.VALID set");
+    end
+
+    // the angle unit restarts the slots after the park: a low cycle, then the next entries
+    // initialize
+    leave_park();
+    tb_run = 4'b0011;
+    for (int s = 0; s < 2; s++) begin
+      updates_before = upd_count[NUM_RES+s];
+      void'(plan_obs_after(s, cycle + 5, 50));
+      wait_cycles(100);
+      if (upd_count[NUM_RES+s] != updates_before + 1 || !last_init[NUM_RES+s]) begin
+        fail($sformatf("after park: first update of slot %0d missing or not initializing", s));
+      end
+    end
+
+    // the last sensorless axis disabled in the last STOP cycle: its slot stops in that cycle, whose
+    // edge en_res still clocks
+    tb_axis_enable = 4'b0001;
+    tb_run = 4'b0001;
+    obs_acquire(4'b0001);
+    wait_cycles(100);
+    tb_park_request = 1'b1;
+    mark = cycle + 2;
+    fork
+      begin
+        while (cycle < mark) wait_cycles(1);
+        tb_axis_enable = 4'b0000;
+        wait_cycles(1);
+        tb_run = 4'b0000;
+      end
+      expect_clear(0, mark, 100, 8'b0000_0001, 1'b0, 8'b0, mark + 1,
+                   "disable in the last STOP cycle");
+    join
+    expect_parked_from(mark + 1, "disable in the last STOP cycle");
+    leave_park();
+    tb_axis_enable = 4'b0001;
+    wait_cycles(1);
+    tb_run = 4'b0001;
+    obs_acquire(4'b0001);
+
+    // a disable outside park, the same one clocked edge
+    wait_cycles(100);
+    mark = cycle;
+    tb_axis_enable = 4'b0000;
+    fork
+      begin
+        wait_cycles(1);
+        tb_run = 4'b0000;
+      end
+      expect_clear(0, mark, 300, 8'b0000_0001, 1'b0, 8'b0, mark + 1, "disable");
+    join
+
+    // a one-cycle low run, as at a re-arm, while the axis stays enabled
+    tb_axis_enable = 4'b0001;
+    wait_cycles(2);
+    tb_run = 4'b0001;
+    obs_acquire(4'b0001);
+    wait_cycles(100);
+    tb_run = 4'b0000;
+    mark = cycle;
+    fork
+      begin
+        wait_cycles(1);
+        tb_run = 4'b0001;
+      end
+      expect_clear(0, mark, 100, 8'hFF, 1'b1, 8'b0, mark + 1, "restart");
+    join
+
+    // The last resolver turned off in STOP during a job: the dropped job still holds the engine, so
+    // the entry waits for its end and the domain is off from the first parked cycle. The resolver
+    // turns on while the domain is clocked, for the excitation timing the bench expects.
+    tb_on = 8'b0000_0001;
+    wait_cycles(1);
+    tb_axis_enable = 4'b0000;
+    tb_run = 4'b0000;
+    reacquire(0);
+    wait_job_start(0, at);
+    tb_park_request = 1'b1;
+    mark = cycle + 2;
+    updates_before = upd_count[0];
+    fork
+      begin
+        while (cycle < mark) wait_cycles(1);
+        tb_on = 8'b0000_0000;
+      end
+      expect_res_work(cycle, at + JOB_CYCLES + 8, mark, at + JOB_CYCLES, "resolver job in STOP");
+      expect_clear(0, at + JOB_CYCLES, 100, 8'b0000_0011, 1'b0, 8'b0000_0001, at + JOB_CYCLES,
+                   "resolver job in STOP");
+    join
+    expect_parked_from(at + JOB_CYCLES + 2, "resolver job in STOP");
+    if (upd_count[0] != updates_before) fail("resolver job in STOP: update after the turn-off");
+    leave_park();
+
+    // With a resolver on the entry does not wait for its jobs, and the resolver keeps tracking in
+    // park. An observer entry counts beside it, and in park it is dropped.
+    tb_axis_enable = 4'b0001;
+    tb_run = 4'b0001;
+    wait_cycles(2);
+    tb_on = 8'b0000_0001;
+    reacquire(0);
+    wait_job_start(0, at);
+    mark = cycle;
+    tb_park_request = 1'b1;
+    expect_res_work(mark, mark + 10, 1, 0, "resolver job with the resolver on");
+    expect_parked_from(mark + 3, "resolver job with the resolver on");
+    tb_run = 4'b0000;
+    updates_before = upd_count[0];
+    mark = cycle + 10;
+    plan_obs(0, mark, 20);
+    obs_last_plan[0] = mark;
+    obs_last_stamp[0] = mark - 20;
+    expect_res_work(mark - 5, mark + 40, mark, mark, "observer entry in park");
+    wait_updates(0, 2, 400_000);
+    if (pm.en_res !== 1'b1 || prev_en_res !== 1'b1) fail("resolver on in park: en_res low");
+    leave_park();
+    wait_cycles(1);
+    tb_run = 4'b0001;
+    wait_job_start(0, at);
+    mark = cycle + 2;
+    plan_obs(0, mark, 20);
+    obs_last_plan[0] = mark;
+    obs_last_stamp[0] = mark - 20;
+    expect_res_work(mark - 2, at + 2 * JOB_CYCLES + 10, mark, at + JOB_CYCLES + SERVE_DELAY,
+                    "observer entry behind a resolver job");
+
+    // a core reset with the domain gated, the run low from the reset
+    tb_on = 8'b0000_0000;
+    obs_acquire(4'b0001);
+    tb_run = 4'b0000;
+    core_reset(4);
+    if (prev_obs_valid !== 4'b0000) fail("core reset: a slot VALID");
+    tb_run = 4'b0001;
+    wait_cycles(100);
+    $display("rdc_obs_park: %0d entries, %0d replaced, %0d dropped, %0d observer updates",
+             obs_entries, obs_replaced, obs_dropped, obs_updates);
+  endtask
+
   // Failing checks of a slot restart its acquisition and raise nothing else.
   task automatic expect_obs_restart(input int s, input int bit_index, input string name);
     obs_bits_seen[s] = '0;
@@ -3060,6 +3481,7 @@ module tb_rdc;
       "rdc_obs_mixed": test_obs_mixed();
       "rdc_obs_replace": test_obs_replace();
       "rdc_obs_run": test_obs_run();
+      "rdc_obs_park": test_obs_park();
       "rdc_obs_checks": test_obs_checks();
       "rdc_obs_random": test_obs_random();
       "rdc_stale_dt": test_stale_dt();
