@@ -656,6 +656,9 @@ module tb_top;
   `include "tb_latency_tests.svh"
   `include "tb_step_angle_tests.svh"
   `include "tb_sensorless_hyst_tests.svh"
+  `include "tb_park_tests.svh"
+  `include "tb_park_soak_tests.svh"
+  `include "tb_park_sensorless_tests.svh"
 
   initial begin
     rst_n   = 1'b0;
