@@ -534,6 +534,25 @@ Park and resets
      - ``top_disable_ref``, ``top_disable_ref_deadbeat``, ``top_disable_short``, ``top_disable_park``,
        ``top_disable_park_hyst``, ``pwm_stop_in_flight``, ``dp_disable``
      - no cover point; the modulator's and the datapath's bound checkers state the drop
+   * - PRK-4
+     - A park written in any cycle around the sample and job events of one, or of four, axes under
+       PI, deadbeat and hysteresis, synchronous and asynchronous: the entry waits for the angle
+       unit, the CORDIC and the datapath, no CORDIC or datapath cycle in park, the counters still,
+       an event in the first cycle of PARKED starts nothing, every axis runs again after the wake.
+     - ``top_park_sweep``, ``top_park_sweep_async``, ``top_park_event_first_cycle``,
+       ``top_park_random``, ``top_park_random_lend``, ``angle_park_events``, ``pm``
+     - ``cover_prk_entry_held_angle``, ``cover_prk_entry_event``, ``make formal-pm-enables``,
+       ``make formal-angle-park``
+   * - PRK-5
+     - A park written in any cycle around the observer entry of a sensorless axis, with and
+       without a resolver on, and a resolver turned off just before the entry: the entry waits for
+       the resolver unit's observer work (and its resolver work while no resolver is on), the
+       observer slot clears at the first edge of PARKED, the resolver domain is off from the second
+       cycle of PARKED when no resolver is on, and the axis restarts in FORCED after the wake. A
+       disable of a sensorless axis clears its slot at one clock edge.
+     - ``top_sl_park_sweep``, ``top_sl_park_sweep_resolver``, ``top_sl_park_disable``,
+       ``top_sl_park``, ``rdc_obs_park``
+     - ``cover_rdc_obs_stop``, ``cover_rdc_res_stop``, ``cover_rdc_obs_park_clear``
    * - RST-1
      - A core reset alone while the gates of an axis switch.
      - ``top_sys_reset_first_access``, ``top_reset_core_running``, ``top_reset_core_mid``,
