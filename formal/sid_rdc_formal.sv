@@ -398,4 +398,10 @@ module sid_rdc_formal (
 
   assert property (@(posedge clk_i) !checking || (direct_busy == direct_work));
 
+  // the kind registers of the job and of the serve cycle follow their sources
+  assert property (@(posedge clk_i)
+      !checking || (u_service.direct_job_q == (u_service.src_q >= SRC_W'(NUM_MARKED))));
+  assert property (@(posedge clk_i)
+      !checking || (u_service.serve_direct_q == (u_service.serve_src_q >= SRC_W'(NUM_MARKED))));
+
 endmodule

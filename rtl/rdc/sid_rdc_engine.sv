@@ -200,7 +200,8 @@ module sid_rdc_engine
       .product_o(product)
   );
 
-  logic [31:0] dt_raw_q;
+  logic [31:0] last_used_q;
+  logic [31:0] dt_raw;
   logic [DT_W-1:0] dt_q;
   sid_wide_t error_q;
 
@@ -231,6 +232,8 @@ module sid_rdc_engine
     endcase
   end
 
+  assign dt_raw = job_stamp_i - last_used_q;
+
   // prediction
   logic [31:0] advance_low_q;
   logic [31:0] advance_q;
@@ -238,17 +241,19 @@ module sid_rdc_engine
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      dt_raw_q <= '0;
+      last_used_q <= '0;
       dt_q <= '0;
       advance_low_q <= '0;
       advance_q <= '0;
       predict_q <= '0;
     end else begin
+      // The source's last stamp is taken at the load and the difference formed a step later, so
+      // the source select and the subtraction do not share a cycle.
       if (step == STEP_LOAD) begin
-        dt_raw_q <= (job_src_i <= LAST_SRC) ? job_stamp_i - last_stamp_i[job_src_i] : dt_raw_q;
+        last_used_q <= (job_src_i <= LAST_SRC) ? last_stamp_i[job_src_i] : last_used_q;
       end
       if (step == STEP_DT) begin
-        dt_q <= (stale_q || (dt_raw_q[31:DT_W] != '0)) ? '1 : dt_raw_q[DT_W-1:0];
+        dt_q <= (stale_q || (dt_raw[31:DT_W] != '0)) ? '1 : dt_raw[DT_W-1:0];
       end
       if (step == STEP_ADVANCE_LOW) begin
         advance_low_q <= product[39:8];

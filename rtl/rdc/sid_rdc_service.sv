@@ -80,6 +80,7 @@ module sid_rdc_service #(
 
   // job state
   logic busy_q;
+  logic direct_job_q;
   logic [STEP_W-1:0] step_q;
   logic [SRC_W-1:0] src_q;
   logic [STAMP_W-1:0] job_stamp_q;
@@ -272,6 +273,7 @@ module sid_rdc_service #(
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       busy_q <= 1'b0;
+      direct_job_q <= 1'b0;
       step_q <= '0;
       src_q <= '0;
       job_stamp_q <= '0;
@@ -290,6 +292,7 @@ module sid_rdc_service #(
       end
       if (start) begin
         busy_q <= 1'b1;
+        direct_job_q <= head.src >= SRC_W'(NUM_MARKED);
         step_q <= '0;
         src_q <= head.src;
         job_stamp_q <= head.stamp;
@@ -313,17 +316,20 @@ module sid_rdc_service #(
   logic serve_valid_q;
   logic serve_update_q;
   logic [SRC_W-1:0] serve_src_q;
+  logic serve_direct_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       serve_valid_q <= 1'b0;
       serve_update_q <= 1'b0;
       serve_src_q <= '0;
+      serve_direct_q <= 1'b0;
     end else begin
       serve_valid_q  <= finish && !kill_q && job_on;
       serve_update_q <= finish && !kill_q && job_on && job_settled_q;
       if (finish) begin
         serve_src_q <= src_q;
+        serve_direct_q <= direct_job_q;
       end
     end
   end
@@ -342,8 +348,9 @@ module sid_rdc_service #(
   assign serve_src_o = serve_src_q;
   assign busy_o = busy_q || (count_q != '0) || serve_valid_q;
 
-  // direct entries waiting, in a job or in their serve cycle
-  assign direct_busy_o = (waiting_q != '0) || (busy_q && (src_q >= SRC_W'(NUM_MARKED))) ||
-      (serve_valid_q && (serve_src_q >= SRC_W'(NUM_MARKED)));
+  // Direct entries waiting, in a job or in their serve cycle. The job's kind is kept in a register
+  // of its own, because src_q drives the stamp difference, the slowest path of the unit.
+  assign direct_busy_o = (waiting_q != '0) || (busy_q && direct_job_q) ||
+      (serve_valid_q && serve_direct_q);
 
 endmodule
