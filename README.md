@@ -69,8 +69,9 @@ what stands: requirement figures that are missed, tests that fail, and weaknesse
   modes, minimum-pulse suppression at the gate, dead-time compensation and per-edge dead time.
 - Protection with latched trip causes, per-cause enable and scope, all-off or low-side-short safe
   state held through disable and park, and an ungated gate stage with its own dead-time guard.
-- Power manager with one clock gate per domain, operand isolation, park state and enabled-cycle
-  counters.
+- Power manager with one clock gate per domain, operand isolation, a park state entered once the
+  datapath, the angle unit, the CORDIC and the resolver unit's observer work are idle, and
+  enabled-cycle counters.
 - Capture buffer: a ring of 256 records of 128 bits on four single-port SRAM macros, software and
   fault triggers with a programmed number of post-trigger records, read through an APB window.
 - Resolver interface: an axis held disabled lends its channel pairs to two resolvers (at most two
@@ -121,7 +122,7 @@ The tools that run each step, and their versions, are listed in `tools/README.rs
 | `make elab` | synthesis elaboration with no latch, loop, undriven or multiply driven net allowed |
 | `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv`, each against its tests |
 | `make mutants-equiv` | eqy proofs, on the unit that holds each, of the surviving mutants listed in `dv/mutants/equivalent.txt` |
-| `make formal` | SymbiYosys proofs of the scheduler, CORDIC queue, gate stage, power manager, capture ring, hysteresis limits and the resolver unit's sample service |
+| `make formal` | SymbiYosys proofs of the scheduler, CORDIC queue, gate stage, power manager, capture ring, hysteresis limits, the resolver unit's sample service and the angle unit's CORDIC requests in park |
 | `make coverage` | line and branch coverage of the RTL and the test plan's cover points from the Verilator runs |
 | `make coverage-report` | the same report from the data of a `COVERAGE=1 make test` run; it fails on a cover point with no hit |
 | `make synth` | synthesis of the whole block at the slow corner with a timing report in `build/synth` |
@@ -151,7 +152,9 @@ duration, and the line before the tally gives the whole run.
 | datapath clock enable at that load | at most 25% | 24.2% at every configuration (longest enable 121 cycles) | `make test` (top_latency_sweep, top_deadbeat_latency) |
 | the same under PI | | 125 cycles, 19.0% | `make test` (top_four_axis) |
 | hysteresis on one axis, deadbeat on three | 160 cycles on the deadbeat axes | 155 cycles, 22.9%; every switching change 6 cycles after its comparator output | `make test` (top_hyst_load) |
-| domains enabled while parked | encoder and register domains only | 0 enabled cycles of the datapath, CORDIC, filter, modulator, resolver and capture domains over 10,096 parked cycles, counters equal to the testbench's count | `make test` (top_cap_park) |
+| domains enabled while parked | encoder and register domains only | 0 enabled cycles of the datapath, CORDIC, filter, modulator, resolver and capture domains over 10,106 parked cycles, counters equal to the testbench's count | `make test` (top_cap_park) |
+| a park written in any cycle around the events of one PI axis (synchronous, asynchronous, samples at both vertices), of four axes of mixed laws (472 rounds at spread and targeted moments), and of a sensorless axis over a whole sample interval (2,000 points with and 2,000 without a resolver on) | the same | no CORDIC and no datapath cycle in any cycle of PARKED and the counters still at every point; with no resolver on the resolver domain only in the first cycle of PARKED; entry 4 to 138 cycles after the setup cycle of the PARK write (mean 21.6 over 248 four-axis rounds); every axis runs again after the wake, a sensorless one through FORCED | `make test` (top_park_sweep, top_park_sweep_async, top_park_event_first_cycle, top_park_random, top_park_random_lend, top_sl_park_sweep, top_sl_park_sweep_resolver) |
+| a disable of a sensorless axis in any cycle of a sample interval (2,000 points), no resolver on | slot cleared, resolver domain off | slot VALID cleared within 3 cycles; the resolver domain off at most 31 cycles after ENABLE falls, when a job of the slot runs to its end, and after 0 to 1 cycles otherwise | `make test` (top_sl_park_disable) |
 | iq step with a matched plant, deadbeat | within 2% in two samples | not met: over 20 rotor angles from 0 to 0.9375 electrical turn, iq steps of 0.1 to 0.2 per unit of either sign reach 4.09% of the step at worst, at the third or fourth sample, and 119 of 180 exceed 2%; every step is within 1.14% at the second sample and 1.19% from the fifth (see known issues) | `make test` (top_deadbeat_step_angle, top_deadbeat_step) |
 | dq currents and voltages against double precision, 10,000 random deadbeat jobs with random filter shares (4,305 on the voltage circle, 1,650 with a cross-coupling voltage at or above the DC link) | within 2 LSB | largest error id 0.51, iq 0.51, vd 1.03, vq 1.20, v_alpha 0.89, v_beta 1.13 LSB, the worse of the two simulators | `make test` (dp_deadbeat) |
 | the same, 10,000 random PI jobs | within 2 LSB | largest error 1.16 LSB (v_alpha) | `make test` (dp) |
@@ -182,46 +185,49 @@ duration, and the line before the tally gives the whole run.
 | sensorless job over the same law's job with a sensor | at most 4 cycles (budget) | PI +28, deadbeat +35, hysteresis reference +29 cycles; +37, +44 and +40 with a re-seed (see known issues) | `make test` (dp_obs_length) |
 | observer slot angle and speed against double precision, 10,000 random observer updates | within 2 LSB | angle 0.020, psi 0.020 LSB of 2^-16 turn, speed 0.310 LSB of 2^-32 turn per cycle | `make test` (rdc_obs_random) |
 | observer entry to the angle unit holding the new angle, alone / arriving with four resolver samples | 48 / 200 cycles (budget), before the next sample event | 37 cycles (update after 33) / 161 cycles (update after 157), at least 1,694 cycles before the next sample event | `make test` (top_sl_budget) |
-| electrical angle error at constant speed on the salient plant under load (Ld 0.3, Lq 0.45 per unit), both directions | 2 degrees at a back EMF of 0.2 per unit and above, 5 at the handover speed, speed within 1% | PI: worst 0.37 degree at 0.2 and 0.13 at 0.45 per unit, 1.02 at the handover speed (0.1 per unit), mean speed within 0.27%. Hysteresis (variable form, caught under PI), whose current ripple reaches the observer: worst 1.96 degrees at 0.2 and 0.91 at 0.45 per unit, 3.05 at the handover speed; mean speed within 0.16% from 0.2 per unit but 1.56% off at the handover speed in reverse, not met (see known issues). Deadbeat: within 0.14 degree at 0.3 per unit (`top_sl_deadbeat_step`) | `make test` (top_sl_track, top_sl_track_hyst) |
+| electrical angle error at constant speed on the salient plant under load (Ld 0.3, Lq 0.45 per unit), both directions | 2 degrees at a back EMF of 0.2 per unit and above, 5 at the handover speed, speed within 1% | PI: worst 0.32 degree at 0.2 and 0.13 at 0.45 per unit, 1.02 at the handover speed (0.1 per unit), mean speed within 0.23%. Hysteresis (variable form, caught under PI), whose current ripple reaches the observer: worst 1.96 degrees at 0.2 and 0.91 at 0.45 per unit; at the handover speed 3.05 forward but 5.23 in reverse, and the mean speed within 0.18% from 0.2 per unit but 1.16% off at the handover speed in reverse, both not met (see known issues). Deadbeat: within 0.14 degree at 0.3 per unit (`top_sl_deadbeat_step`) | `make test` (top_sl_track, top_sl_track_hyst) |
 | the same with R 20% high and Ld, Lq 10% low in the parameter set | within 5 degrees, no loss | worst 2.28 degrees (at the handover speed), 0.79 at 0.2 per unit; no loss | `make test` (top_sl_mismatch) |
 | deadbeat iq step on a sensorless axis at a back EMF of 0.3 per unit, in the plant's frame | within 2% in two samples | 2.50% and 2.70% at the second and third samples, within 1.32% from the fourth (see known issues) | `make test` (top_sl_deadbeat_step) |
 | PI step on a sensorless axis at a back EMF of 0.3 per unit | as with the encoder | within 0.0125 of the reference from the seventh sample, 0.0025 from the 35th | `make test` (top_sl_pi_step) |
 | start from standstill under load through the handover | no trip, the angle in use moves at most the offset step plus its speed advance per sample, phase current peak within 120% of the start current | no trip, handover 198 samples after the enable, largest move beyond the speed advance 1.036 degrees against an offset step of 1.000 plus the tracking correction, peak 0.407 against 0.480 per unit | `make test` (top_sl_start) |
-| catch of a rotor spinning at a back EMF of 0.5 per unit with zero references, both directions | handover within 200 samples, current below 0.1 per unit, no trip | handover after 15 and 19 samples; current up to 0.039 and 0.052 per unit from 50 samples after the handover (0.38 per unit before it, see known issues); no trip | `make test` (top_sl_catch) |
+| catch of a rotor spinning at a back EMF of 0.5 per unit with zero references, both directions | handover within 200 samples, current below 0.1 per unit, no trip | handover after 15 samples in each direction; current up to 0.039 and 0.047 per unit from 50 samples after the handover (0.38 per unit before it, see known issues); no trip | `make test` (top_sl_catch) |
 | run, stop and reverse through FORCED | no trip, one event per mode change | 4 mode changes, 4 events, 2 handovers, no trip | `make test` (top_sl_reverse) |
 | blocked start and observer loss at speed | one position-sensor cause, no missed-deadline cause, restart after a re-arm | one cause each (latched causes 0x00800), 20 gate skips in LOST, FORCED after the re-arm | `make test` (top_sl_blocked, top_sl_loss) |
-| law changes at speed and an OSR and a carrier-period change on a sensorless axis | slot stays valid, no trip | six law changes with the angle within 0.67 degree; after the OSR change 1.37 degrees at worst, after the period change 0.51; no VALID drop, no trip | `make test` (top_sl_law_change, top_sl_osr_period) |
+| law changes at speed and an OSR and a carrier-period change on a sensorless axis | slot stays valid, no trip | six law changes with the angle within 0.67 degree; after the OSR change 1.83 degrees at worst, after the period change 0.62; no VALID drop, no trip | `make test` (top_sl_law_change, top_sl_osr_period) |
 | four sensorless axes of deadbeat at 200 kHz staggered | 160 cycles, 25% datapath enable | 141 cycles on every axis, 32.40% (see known issues); two sensorless axes, a resolver axis and its lender 141 cycles, 22.26% | `make test` (top_sl_load) |
-| mode machine against its model over alignment, ramp, handover, return, reverse, loss and time-out | every sample event | 609 sample events, 11 mode changes, no mismatch | `make test` (top_sl_mode_model) |
+| mode machine against its model over alignment, ramp, handover, return, reverse, loss and time-out | every sample event | 610 sample events, 11 mode changes, no mismatch | `make test` (top_sl_mode_model) |
 | asynchronous sampling on a sensorless PI axis at a back EMF of 0.3 per unit, loop timer at half the sample interval and at the interval | angle within 2 degrees, speed within 1%, one observer step per sample, no trip | half: worst 0.385 degree, mean speed -0.18%, 50 slot updates over 50 sample events, 50 of 100 jobs observing; interval: 0.503 degree, -0.17%, 51 over 51; PI step within 0.0125 from the 8th and 12th sample; no trip, no missed deadline. At 1.5 intervals (not specified) 4.19 degrees with 20 re-seeds, no trip | `make test` (top_sl_async) |
 | the same with a timer event 10 cycles before every second sample event, back EMF 0.45 per unit | angle within 2 degrees | 2.71 degrees (see known issues); no job with unknown sine and cosine | `make test` (top_sl_async_edge) |
 | observer and re-seed flags of asynchronous jobs in the scheduler, timer at 0.5, 1 and 1.5 sample intervals, restarts, synchronous mode | every job as the rule gives | no mismatch against the testbench's model and the checker's assertions | `make test` (sched_obs_async) |
-| clock at the slow corner | 2.5 ns | setup slack +7.5 ps (on the resolver unit's vectoring CORDIC), layout estimate met with 29 ps to spare; 379,530 cells, 52,264 um2 | `make synth` |
-| layout of the whole block, WC and BC corners at 2.5 ns | no negative slack, every net routed, no router DRC violation | setup slack +154.7 ps (WC) and +611.0 ps (BC), hold slack +49.2 ps (WC) and +14.0 ps (BC); 548,398 nets, none unrouted, 0 DRC violations; 535,240 cells and 4 macros, cell area 64,391 um2, macros 1,404 um2, die 327.3 x 327.3 um, utilization 63.0% | `make pnr` |
+| clock at the slow corner | 2.5 ns | setup slack +31.6 ps (into a resolver slot's stale flag), layout estimate met with 48 ps to spare; 378,901 cells, 52,226 um2; the same +31.6 ps with the inner stages kept for the equivalence checker | `make synth`, `make pnr` (pnr-synth) |
+| layout of the whole block, WC and BC corners at 2.5 ns | no negative slack, every net routed, no router DRC violation | a new run of the whole flow on this RTL, with no ECO: setup slack +154.0 ps (WC) and +619.2 ps (BC), hold slack +34.4 ps (WC) and +2.8 ps (BC); 547,332 nets, none unrouted, 0 DRC violations; 534,144 cells and 4 macros, cell area 64,249 um2, macros 1,404 um2, die 327.2 x 327.2 um, utilization 62.9% | `make pnr` |
 | synthesized netlist in the closed loop | one top-level test passes | top_pi_step passes with the netlist driving the pins and its outputs equal to the RTL's in every cycle | `make pnr` (pnr-gate-test) |
 | control outputs after a reset from an unknown state | known within the specification's bound (one edge) | gate_o, sd_clk_o, pready_o, pslverr_o, irq_o, res_exc_o and res_exc_en_o known from the first reset edge | `make pnr` (pnr-gate-reset) |
 | equivalence of the synthesized and routed netlists with the RTL | proved | both proved equivalent (macros compared at their pins) | `make pnr` (pnr-equiv-synth, pnr-equiv-route) |
-| line and branch coverage of the RTL over every test on Verilator, and the test plan's cover points | 90%, every point hit | 99.3% of lines and 98.8% of branches with 71 exclusions; all 145 cover points hit | `make coverage-report` |
-| mutants | every one caught or proved equivalent, at most two waived | 103 of 115 caught, 10 proved equivalent by eqy (M31, M36, M42, M54, M57, M60, M70, M95, M102, M105), 2 waived (M03, M69); the lines added by the sensorless feature (M83 to M114) and by the repairs of the stopped axis clock, the latency and the index check (M115 to M124) are drawn, and M86 and M100 left the table with their lines | `make mutants`, `make mutants-equiv` |
-| continuous integration on a clean clone | about half an hour | 64.4 minutes (3,864 s) with an empty home directory on this 8-core machine, with the layout run beside it for its first 30 minutes: test list 64 minutes (416 runs passed, the 18 runs of the nine known failures listed), formal 16, lint 9, mutants 8 minutes beside it, coverage report 19 s; 421 passed, 0 failed with the known failures listed (see known issues) | `bash .ci/run` |
+| line and branch coverage of the RTL over every test on Verilator, and the test plan's cover points | 90%, every point hit | 99.3% of lines and 98.8% of branches with 71 exclusions; all 150 cover points hit | `make coverage-report` |
+| mutants | every one caught or proved equivalent, at most two waived | 116 of 128 caught, 10 proved equivalent by eqy (M31, M36, M42, M54, M57, M60, M70, M95, M102, M105), 2 waived (M03, M69); the lines added by the sensorless feature (M83 to M114), by the repairs of the stopped axis clock, the latency and the index check (M115 to M124) and by the park entry and the observer on-times (M125 to M137) are drawn, and M86 and M100 left the table with their lines | `make mutants`, `make mutants-equiv` |
+| continuous integration on a clean clone | about half an hour | 55.9 minutes (3,351 s) with an empty home directory on this 8-core machine, with the layout run beside it for its first 20 minutes: test list 56 minutes (436 runs passed, the 18 runs of the nine known failures listed), formal 6, lint 5, mutants 4 minutes beside it, coverage report 7 s; 440 passed, 1 failed. The failure was the mutant step, whose row M135 still quoted a line of the resolver service that the last RTL change had replaced; the row was re-pointed and M135 killed in a run of its own, so the tree as it stands was not itself run end to end (see known issues) | `bash .ci/run` |
 
 ## Known issues
 
 Requirement figures missed:
 
-- `bash .ci/run` took 64.4 minutes (3,864 s) on this 8-core machine with a layout run beside it for
-  its first half hour, against about half an hour. The run is bound by processor time. Two rounds of
+- `bash .ci/run` took 55.9 minutes (3,351 s) on this 8-core machine with a layout run beside it for
+  its first 20 minutes, against about half an hour. The run is bound by processor time. Two rounds of
   shortening (C++ optimization levels and design-only line coverage, then test programs without
   optimization, the simulator's run-time objects built once, `rdc_track_random` in four shards and
   mutants that stop at their first failing test) took the mutant step from 23 to 6 minutes, but the
-  test list, about 120 top-level tests on both simulators, takes the rest: the top-level testbench
-  alone took 28 minutes to build for Verilator, and shortening the tests would drop checks or
+  test list, about 130 top-level tests on both simulators, takes the rest: the top-level testbench
+  alone took about 14 minutes to build for Verilator, and shortening the tests would drop checks or
   measured figures.
-- Under the variable hysteresis law on a sensorless axis the mean tracked speed at the handover speed
-  (back EMF 0.1 per unit) is off by 1.56% in reverse against 1% (`top_sl_track_hyst`); the angle
-  stays within 3.05 degrees against 5 there. The current ripple of the switching reaches the
-  observer: single slot updates are off by up to 28%, so the mean over 80 updates depends on how the
-  switching falls against the samples (0.30% in an earlier run on an intermediate tree).
+- Under the variable hysteresis law on a sensorless axis the observer misses both targets at the
+  handover speed (back EMF 0.1 per unit) in reverse (`top_sl_track_hyst`): the mean tracked speed is
+  off by 1.16% against 1%, and the angle reaches 5.23 degrees against 5 (3.05 forward). The current
+  ripple of the switching reaches the observer, and single slot updates are off by up to 28%. The
+  observer's on-times count only phases that have started, so the reverse catch no longer starts
+  from the false EMF of compares left from before it. It hands over after 36 samples instead of 14,
+  and one noisy update then brings a return to FORCED and a second handover just as the measuring
+  window opens.
 - With four sensorless axes of deadbeat at 200 kHz staggered a quarter period the datapath clock is
   enabled in 32.40% of the cycles, against the 25% target (`top_sl_load`); the latency stays at 141
   cycles. A sensorless job is 28 to 44 cycles longer than the same law's job with a sensor, against a
@@ -284,6 +290,19 @@ Weaknesses found and left:
   after it.
 - The modulator drops its results in flight on the edge that the power manager gives the axis clock
   after a disable or park. No assertion of the power manager states that this edge always comes.
+- The layout's hold slack at the BC corner is +2.8 ps (`make pnr`), met but with little to spare.
+- The park entry waits for the work in hand and has no bound in the specification. It took at most
+  138 cycles from the PARK write's setup cycle over 472 four-axis rounds (`top_park_random`,
+  `top_park_random_lend`). Job events of four axes that come faster than the CORDIC serves their
+  pairs (about 45 cycles per event) would hold it off, as they held the entry before.
+- A job of the resolver unit whose source stops runs to its end without an update. A disable of a
+  sensorless axis during its observer job therefore keeps the resolver domain on for up to 31
+  cycles (`top_sl_park_disable`), and a resolver turned off while parked keeps it on until its job
+  ends, which the power manager's checker excuses.
+- The hysteresis path's on-time counts, which the hysteresis-reference program reads, still count the
+  switching state of a phase that has not started. While a trip holds the gates off, the running
+  flag can stay high, so the observer's counts may include those cycles. Both were found by reading
+  the design and not measured.
 - After a park under hysteresis the first gate activity comes in the cycle after the load point of
   the first new compares; the top-level test checks only that it comes after the load point.
 - The preparation bounds near cancellation (specification, Control datapath, Preparation program)
@@ -296,7 +315,7 @@ Weaknesses found and left:
   sampling (one sample per 2,000 cycles) it tracked at 0.2 and 0.45 per unit but lost the observer
   at the handover speed; a fair measurement needs the quarter-period sampling of
   `top_hyst_track_lim`.
-- `dv/test_times.txt` has no entries for the tests added with these repairs, so a run of only those
+- `dv/test_times.txt` has no entries for the tests added in the last two rounds, so a run of only those
   tests builds the top-level testbench for Verilator without optimization (`top_sl_track_hyst` then
   took 43 minutes); a full run builds it optimized.
 - The scheduler's proofs have a limit of 4,800 seconds each and took up to 2,948 seconds at a load of
