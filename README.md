@@ -206,7 +206,7 @@ duration, and the line before the tally gives the whole run.
 | equivalence of the synthesized and routed netlists with the RTL | proved | both proved equivalent (macros compared at their pins) | `make pnr` (pnr-equiv-synth, pnr-equiv-route) |
 | line and branch coverage of the RTL over every test on Verilator, and the test plan's cover points | 90%, every point hit | 99.3% of lines and 98.8% of branches with 71 exclusions; all 150 cover points hit | `make coverage-report` |
 | mutants | every one caught or proved equivalent, at most two waived | 116 of 128 caught, 10 proved equivalent by eqy (M31, M36, M42, M54, M57, M60, M70, M95, M102, M105), 2 waived (M03, M69); the lines added by the sensorless feature (M83 to M114), by the repairs of the stopped axis clock, the latency and the index check (M115 to M124) and by the park entry and the observer on-times (M125 to M137) are drawn, and M86 and M100 left the table with their lines | `make mutants`, `make mutants-equiv` |
-| continuous integration on a clean clone | about half an hour | 55.9 minutes (3,351 s) with an empty home directory on this 8-core machine, with the layout run beside it for its first 20 minutes: test list 56 minutes (436 runs passed, the 18 runs of the nine known failures listed), formal 6, lint 5, mutants 4 minutes beside it, coverage report 7 s; 440 passed, 1 failed. The failure was the mutant step, whose row M135 still quoted a line of the resolver service that the last RTL change had replaced; the row was re-pointed and M135 killed in a run of its own, so the tree as it stands was not itself run end to end (see known issues) | `bash .ci/run` |
+| continuous integration on a clean clone | about half an hour | 55.9 minutes (3,351 s) with an empty home directory on this 8-core machine, with the layout run beside it for its first 20 minutes: test list 56 minutes (436 runs passed, the 18 runs of the nine known failures listed), formal 6, lint 5, mutants 4 minutes beside it, coverage report 7 s; 440 passed, 1 failed. The failure was the mutant step, whose row M135 still quoted a line of the resolver service that the last RTL change had replaced; the row was re-pointed, and the mutant step on a clean clone of the tree as it stands then gave 128 passed, 0 failed; the whole run was not repeated on it (see known issues) | `bash .ci/run` |
 
 ## Known issues
 
